@@ -1,0 +1,24 @@
+# SIMULATOR
+# The simulator's verilate front end takes Verilator's options, so COVERAGE=1 builds the same
+# harness with Verilator itself, which counts line and branch coverage.
+ifeq ($(COVERAGE),1)
+SIM_VERILATE := verilator --coverage
+else
+SIM_VERILATE := poppy verilate
+endif
+
+# Random initial state comes from --x-initial unique with the seed set at run time by the
+# harness. The front end refuses the two-state options of a plain simulation run.
+SIM_FLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style
+
+# LINT
+LINT_VERILATOR := verilator --lint-only -Wall
+LINT_SLANG := slang --quiet -Wextra -Werror
+
+# ELABORATION
+ELAB := tools/elab.sh
+
+# VERSIONS
+TOOL_VERSIONS := poppy --version && gatesyn --version && laypnr -version && eqcheck --version && \
+	verilator --version && slang --version
