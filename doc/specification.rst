@@ -258,7 +258,7 @@ largest exponent among the non-zero entries (0 if every entry is zero). Each
 entry becomes the signed 41-bit integer ``Gi = m * 2^sh`` for
 ``sh = e - emax + 9 >= 0``, and ``Gi = (m + 2^(k-1)) >>> k`` with ``k = -sh``
 otherwise (round half up, 0 for ``k >= 32``). Zero entries stay 0, and
-``|Gi| <= 2^40``.
+``-2^40 <= Gi < 2^40``.
 
 Pixel evaluation
 ~~~~~~~~~~~~~~~~
@@ -288,7 +288,7 @@ the source coordinates ``uq`` and ``vq`` in texels with 8 fraction bits. When
    ``T[i] = floor((2^26 + 513 + 2 i) / (1026 + 4 i))``, the 16-bit rounding of
    ``2^25 / (513 + 2 i)``.
 #. Newton step: ``p = d r0``, ``e1 = 2^40 - p``, ``e2 = e1 >>> 16``,
-   ``rc = (r0 e2) >>> 15``. ``rc`` is below ``2^25``.
+   ``rc = (r0 e2) >>> 15``. ``rc`` is below ``2^24`` for every ``d``, and is kept in 25 bits.
 #. ``uq = sat24((U rc) >>> (62 - z))`` and
    ``vq = sat24((V rc) >>> (62 - z))``, where ``sat24`` clamps to
    ``[-2^23, 2^23 - 1]``.

@@ -1,0 +1,383 @@
+// Reciprocal of w and projection of u and v to source texels with 8 fraction bits.
+`include "atw_defines.vh"
+
+module atw_project (
+    input                          clk,
+    input                          rst_n,
+    input                          enable,
+    input                          in_valid,
+    input  signed [`ATW_ACC_W-1:0] in_u,
+    input  signed [`ATW_ACC_W-1:0] in_v,
+    input  signed [`ATW_ACC_W-1:0] in_w,
+    output                         out_valid,
+    output                         out_front,
+    output signed [          23:0] out_uq,
+    output signed [          23:0] out_vq
+);
+
+  localparam integer LATENCY = 13;
+  localparam integer ACC_W = `ATW_ACC_W;
+  localparam integer COORD_Q_W = 24;
+  localparam integer NORM_W = ACC_W - 1;  // magnitude bits of a positive w
+  localparam integer SHIFT_W = 6;
+  localparam integer DIVISOR_W = 24;  // d
+  localparam integer SEED_W = 16;  // r0
+  localparam integer INDEX_W = 8;
+  localparam integer ERROR_W = 24;  // e2
+  localparam integer RECIP_W = 25;  // rc
+  localparam integer HALF_W = 16;
+  localparam integer PRODUCT_W = 57;  // bits 72:16 of the 48 x 25 product
+  localparam integer SPLIT_W = 21;  // low part of the last add
+  localparam [31:0] TOP_BIT_VALUE = NORM_W - 1;
+  localparam [SHIFT_W-1:0] TOP_BIT = TOP_BIT_VALUE[SHIFT_W-1:0];
+  localparam signed [COORD_Q_W-1:0] COORD_MAX = {1'b0, {(COORD_Q_W - 1) {1'b1}}};
+  localparam signed [COORD_Q_W-1:0] COORD_MIN = {1'b1, {(COORD_Q_W - 1) {1'b0}}};
+
+  // VALID CHAIN
+  reg [LATENCY-1:0] valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {LATENCY{1'b0}};
+    end else if (enable) begin
+      valid_reg <= {valid_reg[LATENCY-2:0], in_valid};
+    end
+  end
+
+  // STAGE 1: NORMALIZE W
+  reg [ NORM_W-1:0] normal;
+  reg [SHIFT_W-1:0] leading_zeros;
+
+  always @(*) begin
+    normal        = in_w[NORM_W-1:0];
+    leading_zeros = {SHIFT_W{1'b0}};
+    if (normal[NORM_W-1-:32] == 32'd0) begin
+      normal           = normal << 32;
+      leading_zeros[5] = 1'b1;
+    end
+    if (normal[NORM_W-1-:16] == 16'd0) begin
+      normal           = normal << 16;
+      leading_zeros[4] = 1'b1;
+    end
+    if (normal[NORM_W-1-:8] == 8'd0) begin
+      normal           = normal << 8;
+      leading_zeros[3] = 1'b1;
+    end
+    if (normal[NORM_W-1-:4] == 4'd0) begin
+      normal           = normal << 4;
+      leading_zeros[2] = 1'b1;
+    end
+    if (normal[NORM_W-1-:2] == 2'd0) begin
+      normal           = normal << 2;
+      leading_zeros[1] = 1'b1;
+    end
+    if (!normal[NORM_W-1]) begin
+      normal           = normal << 1;
+      leading_zeros[0] = 1'b1;
+    end
+  end
+
+  reg [DIVISOR_W-1:0] divisor_1_reg;
+  reg [  SHIFT_W-1:0] top_bit_1_reg;  // position of the leading one of w
+  reg                 front_1_reg;
+  reg [    ACC_W-1:0] u_1_reg;
+  reg [    ACC_W-1:0] v_1_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      divisor_1_reg <= normal[NORM_W-1-:DIVISOR_W];
+      top_bit_1_reg <= TOP_BIT - leading_zeros;
+      front_1_reg   <= !in_w[ACC_W-1] && (in_w != {ACC_W{1'b0}});
+      u_1_reg       <= in_u;
+      v_1_reg       <= in_v;
+    end
+  end
+
+  // STAGE 2: SEED
+  wire [SEED_W-1:0] seed;
+
+  atw_recip_table u_recip_table (
+      .index(divisor_1_reg[DIVISOR_W-2-:INDEX_W]),
+      .seed (seed)
+  );
+
+  reg [DIVISOR_W-1:0] divisor_2_reg;
+  reg [   SEED_W-1:0] seed_2_reg;
+  reg [  SHIFT_W-1:0] top_bit_2_reg;
+  reg                 front_2_reg;
+  reg [    ACC_W-1:0] u_2_reg;
+  reg [    ACC_W-1:0] v_2_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      divisor_2_reg <= divisor_1_reg;
+      seed_2_reg    <= seed;
+      top_bit_2_reg <= top_bit_1_reg;
+      front_2_reg   <= front_1_reg;
+      u_2_reg       <= u_1_reg;
+      v_2_reg       <= v_1_reg;
+    end
+  end
+
+  // STAGE 3: P = D R0 AS TWO PARTIAL PRODUCTS
+  reg [2*HALF_W-1:0] p_low_3_reg;
+  reg [  HALF_W+7:0] p_high_3_reg;
+  reg [  SEED_W-1:0] seed_3_reg;
+  reg [ SHIFT_W-1:0] top_bit_3_reg;
+  reg                front_3_reg;
+  reg [   ACC_W-1:0] u_3_reg;
+  reg [   ACC_W-1:0] v_3_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      p_low_3_reg   <= divisor_2_reg[HALF_W-1:0] * seed_2_reg;
+      p_high_3_reg  <= divisor_2_reg[DIVISOR_W-1:HALF_W] * seed_2_reg;
+      seed_3_reg    <= seed_2_reg;
+      top_bit_3_reg <= top_bit_2_reg;
+      front_3_reg   <= front_2_reg;
+      u_3_reg       <= u_2_reg;
+      v_3_reg       <= v_2_reg;
+    end
+  end
+
+  // STAGE 4: P >> 16 AND ITS ROUNDING BIT
+  // p stays below 2^40 for every divisor, so p >> 16 fits 24 bits.
+  reg [ERROR_W-1:0] p_upper_4_reg;
+  reg               p_inexact_4_reg;
+  reg [ SEED_W-1:0] seed_4_reg;
+  reg [SHIFT_W-1:0] top_bit_4_reg;
+  reg               front_4_reg;
+  reg [  ACC_W-1:0] u_4_reg;
+  reg [  ACC_W-1:0] v_4_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      p_upper_4_reg   <= {8'd0, p_low_3_reg[2*HALF_W-1:HALF_W]} + p_high_3_reg;
+      p_inexact_4_reg <= (p_low_3_reg[HALF_W-1:0] != {HALF_W{1'b0}});
+      seed_4_reg      <= seed_3_reg;
+      top_bit_4_reg   <= top_bit_3_reg;
+      front_4_reg     <= front_3_reg;
+      u_4_reg         <= u_3_reg;
+      v_4_reg         <= v_3_reg;
+    end
+  end
+
+  // STAGE 5: E2 = (2^40 - P) >>> 16
+  // The floor of (2^40 - p) / 2^16 is 2^24 minus the ceiling of p / 2^16. Over all 2^23 divisors
+  // e2 stays within 0.2% of 2^23, so the difference is taken modulo 2^24.
+  wire [ERROR_W-1:0] error_next = {ERROR_W{1'b0}} - p_upper_4_reg -
+      {{(ERROR_W - 1) {1'b0}}, p_inexact_4_reg};
+
+  reg [ERROR_W-1:0] error_5_reg;
+  reg [SEED_W-1:0] seed_5_reg;
+  reg [SHIFT_W-1:0] top_bit_5_reg;
+  reg front_5_reg;
+  reg [ACC_W-1:0] u_5_reg;
+  reg [ACC_W-1:0] v_5_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      error_5_reg   <= error_next;
+      seed_5_reg    <= seed_4_reg;
+      top_bit_5_reg <= top_bit_4_reg;
+      front_5_reg   <= front_4_reg;
+      u_5_reg       <= u_4_reg;
+      v_5_reg       <= v_4_reg;
+    end
+  end
+
+  // STAGE 6: R0 E2 AS TWO PARTIAL PRODUCTS
+  // Bits 14:0 of r0 e2 fall below rc and are dropped here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*HALF_W-1:0] c_low = error_5_reg[HALF_W-1:0] * seed_5_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [    HALF_W:0] c_low_6_reg;  // bits 31:15 of the low product
+  reg  [  HALF_W+7:0] c_high_6_reg;
+  reg  [ SHIFT_W-1:0] top_bit_6_reg;
+  reg                 front_6_reg;
+  reg  [   ACC_W-1:0] u_6_reg;
+  reg  [   ACC_W-1:0] v_6_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      c_low_6_reg   <= c_low[2*HALF_W-1:HALF_W-1];
+      c_high_6_reg  <= error_5_reg[ERROR_W-1:HALF_W] * seed_5_reg;
+      top_bit_6_reg <= top_bit_5_reg;
+      front_6_reg   <= front_5_reg;
+      u_6_reg       <= u_5_reg;
+      v_6_reg       <= v_5_reg;
+    end
+  end
+
+  // STAGE 7: RC = (R0 E2) >>> 15
+  wire [ HALF_W+7:0] recip_upper = {8'd0, c_low_6_reg[HALF_W:1]} + c_high_6_reg;
+
+  reg  [RECIP_W-1:0] recip_7_reg;
+  reg  [SHIFT_W-1:0] top_bit_7_reg;
+  reg                front_7_reg;
+  reg  [  ACC_W-1:0] u_7_reg;
+  reg  [  ACC_W-1:0] v_7_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      recip_7_reg   <= {recip_upper, c_low_6_reg[0]};
+      top_bit_7_reg <= top_bit_6_reg;
+      front_7_reg   <= front_6_reg;
+      u_7_reg       <= u_6_reg;
+      v_7_reg       <= v_6_reg;
+    end
+  end
+
+  // SHIFT AND FRONT FOR STAGES 8 TO 12
+  reg     [SHIFT_W-1:0] top_bit_tail_reg[8:12];
+  reg                   front_tail_reg  [8:12];
+  integer               stage;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      top_bit_tail_reg[8] <= top_bit_7_reg;
+      front_tail_reg[8]   <= front_7_reg;
+      for (stage = 9; stage <= 12; stage = stage + 1) begin
+        top_bit_tail_reg[stage] <= top_bit_tail_reg[stage-1];
+        front_tail_reg[stage]   <= front_tail_reg[stage-1];
+      end
+    end
+  end
+
+  // U AND V TIMES RC
+  wire [ACC_W-1:0] coordinate[0:1];
+  wire [COORD_Q_W-1:0] projected[0:1];
+
+  assign coordinate[0] = u_7_reg;
+  assign coordinate[1] = v_7_reg;
+
+  genvar axis;
+  generate
+    for (axis = 0; axis < 2; axis = axis + 1) begin : gen_axis
+      wire [HALF_W-1:0] part_0 = coordinate[axis][HALF_W-1:0];
+      wire [HALF_W-1:0] part_1 = coordinate[axis][2*HALF_W-1:HALF_W];
+      wire signed [HALF_W-1:0] part_2 = coordinate[axis][ACC_W-1:2*HALF_W];
+      wire [HALF_W-1:0] recip_0 = recip_7_reg[HALF_W-1:0];
+      wire [RECIP_W-HALF_W-1:0] recip_1 = recip_7_reg[RECIP_W-1:HALF_W];
+
+      // Stage 8: six partial products
+      // Bits 15:0 of the lowest product sit below every bit the shift keeps and carry nowhere.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*HALF_W-1:0] pp_00 = part_0 * recip_0;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      reg [HALF_W-1:0] pp_00_reg;  // bits 31:16
+      reg [RECIP_W-1:0] pp_01_reg;
+      reg [2*HALF_W-1:0] pp_10_reg;
+      reg [RECIP_W-1:0] pp_11_reg;
+      reg signed [2*HALF_W:0] pp_20_reg;
+      reg signed [RECIP_W-1:0] pp_21_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          pp_00_reg <= pp_00[2*HALF_W-1:HALF_W];
+          pp_01_reg <= part_0 * recip_1;
+          pp_10_reg <= part_1 * recip_0;
+          pp_11_reg <= part_1 * recip_1;
+          pp_20_reg <= part_2 * $signed({1'b0, recip_0});
+          pp_21_reg <= part_2 * $signed({1'b0, recip_1});
+        end
+      end
+
+      // Stage 9: sums at weights 2^16 and 2^32
+      reg [HALF_W-1:0] sum_0_9_reg;
+      reg [2*HALF_W:0] sum_16_9_reg;
+      reg signed [2*HALF_W+1:0] sum_32_9_reg;
+      reg signed [RECIP_W-1:0] sum_48_9_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          sum_0_9_reg  <= pp_00_reg;
+          sum_16_9_reg <= {8'd0, pp_01_reg} + {1'b0, pp_10_reg};
+          sum_32_9_reg <= {9'd0, pp_11_reg} + {pp_20_reg[2*HALF_W], pp_20_reg};
+          sum_48_9_reg <= pp_21_reg;
+        end
+      end
+
+      // Stage 10: one word from bit 16 and one from bit 32
+      wire [2*HALF_W+1:0] low_upper = {18'd0, sum_0_9_reg} + {1'b0, sum_16_9_reg};
+      wire [RECIP_W-1:0] high_upper = {{(RECIP_W - HALF_W - 2) {sum_32_9_reg[2*HALF_W+1]}},
+                                       sum_32_9_reg[2*HALF_W+1:HALF_W]} + sum_48_9_reg;
+
+      reg [2*HALF_W+1:0] low_upper_10_reg;  // product bits 49:16 without the high word
+      reg [RECIP_W+HALF_W-1:0] high_10_reg;  // added at bit 32, modulo 2^41
+
+      always @(posedge clk) begin
+        if (enable) begin
+          low_upper_10_reg <= low_upper;
+          high_10_reg      <= {high_upper, sum_32_9_reg[HALF_W-1:0]};
+        end
+      end
+
+      // Stage 11: low part of the last add
+      reg [SPLIT_W:0] final_low_11_reg;
+      reg [RECIP_W+HALF_W-SPLIT_W-1:0] high_top_11_reg;
+      reg [HALF_W-1:0] product_low_11_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          final_low_11_reg <= {4'd0, low_upper_10_reg[2*HALF_W+1:HALF_W]} +
+              {1'b0, high_10_reg[SPLIT_W-1:0]};
+          high_top_11_reg <= high_10_reg[RECIP_W+HALF_W-1:SPLIT_W];
+          product_low_11_reg <= low_upper_10_reg[HALF_W-1:0];
+        end
+      end
+
+      // Stage 12: high part of the last add
+      wire [RECIP_W+HALF_W-SPLIT_W-1:0] final_high = high_top_11_reg +
+          {{(RECIP_W + HALF_W - SPLIT_W - 1) {1'b0}}, final_low_11_reg[SPLIT_W]};
+
+      reg signed [PRODUCT_W-1:0] product_12_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          product_12_reg <= {final_high, final_low_11_reg[SPLIT_W-1:0], product_low_11_reg};
+        end
+      end
+
+      // Stage 13: shift to 8 fraction bits and saturate
+      wire signed [PRODUCT_W-1:0] shifted = product_12_reg >>> top_bit_tail_reg[12];
+      wire all_zero = (shifted[PRODUCT_W-1:COORD_Q_W-1] == {(PRODUCT_W - COORD_Q_W + 1) {1'b0}});
+      wire all_one = (shifted[PRODUCT_W-1:COORD_Q_W-1] == {(PRODUCT_W - COORD_Q_W + 1) {1'b1}});
+
+      reg [COORD_Q_W-1:0] result_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          if (!front_tail_reg[12]) begin
+            result_reg <= {COORD_Q_W{1'b0}};
+          end else if (all_zero || all_one) begin
+            result_reg <= shifted[COORD_Q_W-1:0];
+          end else if (shifted[PRODUCT_W-1]) begin
+            result_reg <= COORD_MIN;
+          end else begin
+            result_reg <= COORD_MAX;
+          end
+        end
+      end
+
+      assign projected[axis] = result_reg;
+    end
+  endgenerate
+
+  reg front_13_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      front_13_reg <= front_tail_reg[12];
+    end
+  end
+
+  // OUTPUTS
+  assign out_valid = valid_reg[LATENCY-1];
+  assign out_front = front_13_reg;
+  assign out_uq    = projected[0];
+  assign out_vq    = projected[1];
+
+endmodule
