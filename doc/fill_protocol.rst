@@ -3,7 +3,7 @@ Texel cache fill protocol
 
 The texel cache (atw_tcache) looks up and updates its tags at once, lets misses
 run ahead under later lookups, and commits fills in request-queue order. We
-checked that protocol with two Murphi models before writing RTL. The first
+checked that protocol with two Murphi models. The first
 works at the level of messages and covers the whole life of a fill, from
 allocation through AXI read data, commit, poison and abort. The second steps
 the tag pipeline cycle by cycle, with its stalls and the bypass from the update
@@ -189,13 +189,13 @@ stated in the specification.
 - A band clear does not wait for the queue. Entries ahead of the marker still
   read the old band's lines, because commits are in order.
 - On abort, fill requests that atw_fetch holds but has not issued on AR are
-  discarded, and their fill entries are freed at once. A fill whose AR has
-  issued keeps its entry, in a dropping state, until its last beat. A complete
-  fill is freed with the queue flush.
-- The cache reports drained when every fill entry is free and no fill read is
-  outstanding. The restart clears every valid bit. The data banks and poison
-  bits are left as they are, because no slot is read before a commit rewrites
-  it.
+  never issued. A fill whose AR has issued keeps its entry until its last
+  beat. The engine reset that ends the drain then discards every held request
+  and frees every fill entry at once, so no request survives into the restart.
+- The drain is complete when no read is outstanding on AXI. The engine reset
+  clears every valid bit and the fill buffer's state. The data banks and
+  poison bits are left as they are, because no slot is read before a commit
+  rewrites it.
 - An R beat for an ID with no read in flight is an AXI protocol violation. The
   RTL asserts it.
 

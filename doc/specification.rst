@@ -451,6 +451,28 @@ read its old contents has left, and every fill is consumed exactly once. A
 pixel that reads a poisoned slot is written as 0 and flags its band with a
 read error, whether it missed the line or hit it.
 
+Fill protocol rules
+~~~~~~~~~~~~~~~~~~~
+
+These rules were fixed by the protocol models described in the Itaipu-ATW
+texel cache fill protocol notes.
+
+- The tag stage allocates every fill an entry needs in the cycle the entry
+  leaves the update stage, or stalls without changing anything. An entry uses
+  at most four lines, so ``MAX_READ_BURSTS`` of 8 or more never deadlocks.
+- The bypass forwards the update stage's tag writes, and the valid-bit clear
+  of a new eye, to the lookup behind it.
+- A fill's error is the OR of the responses of all its beats. It is cleared
+  when the fill entry is allocated and copied into the slot's poison bit at
+  commit.
+- A fill entry is freed in the cycle its line is written into the banks. Fill
+  entries and queue space freed by the data side are seen by the tag stage in
+  the next cycle.
+- A valid-bit clear does not wait for the queue. Entries ahead of it still
+  read the previous eye's lines, because commits are in order.
+- An R beat for an ID with no read in flight is a protocol violation of the
+  slave and is asserted against.
+
 Fetch
 -----
 
