@@ -52,8 +52,8 @@ APB4 slave
 ``s_apb_prdata[31:0]``, ``s_apb_pready`` and ``s_apb_pslverr`` out. Every
 access completes in its first access cycle, except a write to ``COMMIT``,
 which is held with ``PREADY`` low until validation has finished (at most 8
-wait states). ``PPROT`` is ignored. ``PSTRB`` selects the bytes written in
-read-write registers. ``PSLVERR`` is raised for an unmapped address, for a
+wait states). ``PPROT`` is ignored. ``PSTRB`` selects the bytes written in every
+writable register, write-one-to-clear and write-only registers included. ``PSLVERR`` is raised for an unmapped address, for a
 write to a read-only register and for a read of a write-only register; such
 an access changes nothing. Addresses are byte addresses of 32-bit registers,
 and ``paddr[1:0]`` is ignored.
@@ -155,9 +155,10 @@ offset  name                  access  reset       fields
 - ``STATUS.STATE``: 0 idle, 1 running (a band in flight or a frame armed),
   2 aborting, 3 soft reset. ``ABORT_DONE`` is set when an abort completes and
   cleared when ENABLE is written 1.
-- ``COMMIT_STATUS.RESULT``: 0 none, 1 pending, 2 applied, 3 rejected. RULE is
-  the number of the first failing validation rule and RULE_EYE its eye (0
-  left, 1 right) for a rejected set.
+- ``COMMIT_STATUS.RESULT``: 0 none, 1 pending, 2 applied, 3 rejected. It
+  describes the newest commit: pending while that set is pending or due, and
+  applied once it is active. RULE is the number of the first failing
+  validation rule and RULE_EYE its eye (0 left, 1 right) for a rejected set.
 - Counters are 32 bits, saturate at all ones, and are cleared by
   ``COUNTER_CLEAR`` (bit ``k`` for the counter at ``0x080 + 4 k``). An event
   in the cycle of its clear leaves the counter at 1.

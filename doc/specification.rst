@@ -24,7 +24,8 @@ therefore run from ``clk`` or cross into it before the block.
 
 ``rst_n`` resets the whole block, configuration sets included. No port accepts
 a transfer while ``rst_n`` is low: ``s_apb_pready`` and ``s_axis_pose_tready``
-are low, and no AXI valid is asserted. ``rst_n`` may only be asserted together
+are gated by the reset itself, so they are low from the first reset cycle, and
+no AXI valid is asserted after it. ``rst_n`` may only be asserted together
 with the reset of the AXI interconnect and memory the block is connected to, or
 after an abort or soft reset has drained the engine (see `Abort and soft
 reset`_), because a reset in the middle of an AXI burst leaves the slave waiting
@@ -77,7 +78,9 @@ active. Only the active set drives the engine.
 - The due set is copied into the active set as soon as no band is in flight,
   which in normal operation is the cycle after vsync. While a set is due, no
   band starts. Commits made while a set is due stay pending, so a set never
-  takes effect earlier than the first vsync after its commit.
+  takes effect earlier than the first vsync after its commit. If a set is
+  still due at the next vsync and another is pending, the pending set
+  replaces the due one, which is never applied.
 
 Because the copy waits for an idle pipeline, every band runs under exactly one
 configuration. The configuration sets survive a soft reset. The validation
@@ -100,7 +103,10 @@ in which all of these hold:
 - ``display_line`` is at least the band's start line,
 - ``ENABLE`` is set, no abort or soft reset is in progress, no configuration
   set is due, and this is not a vsync cycle,
-- atw_setup accepts the band's first tile command (the latch cycle).
+- atw_setup holds no earlier tile, so it can begin the band at once.
+
+That cycle is the band's latch cycle, and the band's first tile command goes
+to atw_setup in it.
 
 In the latch cycle the band copies the newest pose, and both eyes of the band
 use it. A pose packet whose last beat is accepted in the latch cycle itself is
@@ -112,7 +118,8 @@ At a vsync, the unstarted bands of the old frame are dropped and counted as
 overrun. Bands in flight complete normally. Each band carries the frame epoch
 (a counter of vsyncs) and its deadline line. A band is flagged late when its
 done comes while ``display_line`` is at or past its deadline line in the same
-epoch, or after a later vsync. A stale or late band is still completed.
+epoch, or after a later vsync, or in a vsync cycle. A stale or late band is
+still completed.
 
 Band 0 has ``min(ACTIVE_START, BAND_LEAD)`` lines before its deadline. At 1.2
 pixels per clock a two-eye 1920-wide band takes 102,400 cycles, about 24.4
@@ -514,14 +521,16 @@ Abort and soft reset
 Both drain the engine in the same way. No new band starts, no new AR or AW is
 issued, R data of outstanding reads is accepted and dropped, W data is sent
 for every AW already issued, and every B response is collected. When nothing
-is outstanding on AXI, every engine unit is reset for one cycle, which flushes
-the queues and forgets the newest pose.
+is outstanding on AXI, every engine unit is reset for two cycles, which
+flushes the queues and forgets the newest pose.
 
 - Abort then clears ``ENABLE``, disarms the frame and sets ``ABORT_DONE``.
   The engine restarts at the first vsync after software sets ``ENABLE``.
-- Soft reset also resets the status, logs, counters and interrupts, but not
-  the APB interface or the configuration sets, and ``SOFT_RESET`` then
-  self-clears. The pose port holds ``TREADY`` low while its logic is in reset.
+- Soft reset also clears ENABLE, COMMIT_STATUS, LAST_BAND, LAST_TIMESTAMP,
+  the error logs, the counters and IRQ_RAW. It keeps the APB interface, the
+  four configuration sets and IRQ_ENABLE, so that SOFT_RESET_DONE can raise
+  ``irq``. ``SOFT_RESET`` then self-clears. The pose port holds ``TREADY``
+  low while its logic is in reset.
 
 Memories
 --------

@@ -102,6 +102,7 @@ module atw_top #(
   wire                       drain_request;
   wire                       engine_rst_n;
   wire                       set_due;
+  wire                       setup_idle;
   wire                       pipeline_idle;
   wire                       frame_armed;
   wire                       reads_idle;
@@ -305,6 +306,7 @@ module atw_top #(
       .ctrl_enable         (ctrl_enable),
       .drain_request       (drain_request),
       .set_due             (set_due),
+      .setup_idle          (setup_idle),
       .m_tile_valid        (tile_valid),
       .m_tile_ready        (tile_ready),
       .m_tile_eye          (tile_eye),
@@ -348,6 +350,7 @@ module atw_top #(
       .drain_request      (drain_request),
       .s_tile_valid       (tile_valid),
       .s_tile_ready       (tile_ready),
+      .setup_idle         (setup_idle),
       .s_tile_eye         (tile_eye),
       .s_tile_band        (tile_band),
       .s_tile_x           (tile_x),
