@@ -249,9 +249,10 @@ C11    H00 H22 - H02 H20
 
 ``det = ADD(ADD(MUL(H00, C00), MUL(H01, C10)), MUL(H02, C20))``. G is ``C``
 when the mantissa of ``det`` is not negative and ``NEG`` of every entry of
-``C`` otherwise. G is the inverse of H up to a positive factor, so the third
-component of G applied to a display pixel is positive exactly when the plane
-point lies in front of the render camera.
+``C`` otherwise. G is the inverse of H up to a positive factor. The third
+component of G applied to a display pixel is the depth of the plane point in
+the render camera divided by its depth in the display camera, up to that
+factor, so it is positive when the point lies in front of both cameras.
 
 Tile origin and normalization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -300,7 +301,10 @@ the source coordinates ``uq`` and ``vq`` in texels with 8 fraction bits. When
    ``vq = sat24((V rc) >>> (62 - z))``, where ``sat24`` clamps to
    ``[-2^23, 2^23 - 1]``.
 
-The reciprocal ``rc * 2^(z - 70)`` has a relative error below ``2^-17``.
+The reciprocal ``rc * 2^(z - 70)`` has a relative error below ``2^-17``, and
+it never exceeds ``1 / W``. Coordinates therefore come out slightly low: an
+exact integer coordinate ``k`` yields up to ``2^-17 k`` texel less, and the
+floor to 8 fraction bits can turn that into a fraction of 255 below ``k``.
 
 Sampling
 ~~~~~~~~
@@ -325,7 +329,9 @@ Each of the four 8-bit channels is blended with one rounding:
 
 A pixel that is not inside, lies in a transparent sub-tile, belongs to a tile
 whose plane record failed, or reads a poisoned line is written as 0 (RGBA
-transparent black).
+transparent black). A pixel reads a poisoned line when any of its four
+texels lies in one, whatever that texel's weight, and a clamped texel counts
+as read.
 
 Coordinate error bound
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -336,8 +342,9 @@ front pixel with ``|u|, |v| < 2048``. The reciprocal contributes at most
 ``2^-17 * 2048 = 1/64`` texel, the floor to 8 fraction bits 1/256, and the SF
 chain and the rounding of Gi together stay below 1/256 for the pose range of
 the targets. The comparison against a double-precision reference therefore
-leaves out, and counts, the pixels whose exact coordinate lies within 1/32
-texel of ``0``, ``SRC_WIDTH - 1`` or ``SRC_HEIGHT - 1``, and the pixels whose
+leaves out, and counts, the front pixels whose exact ``u`` lies within 1/32
+texel of ``0`` or ``SRC_WIDTH - 1``, or whose exact ``v`` lies within 1/32
+texel of ``0`` or ``SRC_HEIGHT - 1``, and the pixels whose
 exact ``w`` is within ``2^-20`` of zero relative to
 ``|g20 X| + |g21 Y| + |g22|``. The RTL still matches the model on every pixel.
 
