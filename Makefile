@@ -1,5 +1,11 @@
 include tools/tools.mk
 -include dv/murphi/murphi.mk
+-include dv/model/model.mk
+-include $(wildcard dv/tb/*.mk)
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/formal/formal.mk
+-include dv/mutants/mutants.mk
+-include dv/coverage/coverage.mk
 
 .DEFAULT_GOAL := check
 .DELETE_ON_ERROR:
@@ -44,7 +50,7 @@ DEFAULT_SEED ?= 1
 TB_BUILD := $(BUILD)/tb/w$(AXI_DATA_WIDTH)_r$(MAX_READ_BURSTS)_c$(TCACHE_KB)$(if $(filter 1,$(COVERAGE)),_cov)
 TB := $(TB_BUILD)/Vatw_top
 TB_SOURCES = $(wildcard dv/tb/*.cpp) $(MODEL_SOURCES)
-MODEL_SOURCES ?= $(wildcard dv/model/*.cpp)
+MODEL_SOURCES ?= $(filter-out %_selftest.cpp,$(wildcard dv/model/*.cpp))
 TB_INCLUDES = dv/tb dv/model sw
 TB_CFLAGS = -std=c++17 -O2 -Wall $(addprefix -I,$(abspath $(TB_INCLUDES))) \
 	$(foreach param,$(PARAMS),-DATW_$(param))

@@ -84,21 +84,34 @@ module atw_ram_sp #(
   // READ PIPELINE
   // The read flag has no reset because the wrapper has none. It is a plain
   // pipeline stage, defined one cycle after enable is driven.
-  reg                  read_pending_reg;
-  reg [BANK_WIDTH-1:0] bank_select_reg;
-  reg [     WIDTH-1:0] read_data_reg;
+  reg              read_pending_reg;
+  reg  [WIDTH-1:0] read_data_reg;
+  wire [WIDTH-1:0] selected_data;
 
   always @(posedge clk) begin
     read_pending_reg <= enable && !write;
 
-    if (enable && !write) begin
-      bank_select_reg <= bank;
-    end
-
     if (read_pending_reg) begin
-      read_data_reg <= bank_read_data[bank_select_reg*WIDTH+:WIDTH];
+      read_data_reg <= selected_data;
     end
   end
+
+  // BANK SELECT
+  generate
+    if (BANKS > 1) begin : gen_bank_mux
+      reg [BANK_WIDTH-1:0] bank_select_reg;
+
+      always @(posedge clk) begin
+        if (enable && !write) begin
+          bank_select_reg <= bank;
+        end
+      end
+
+      assign selected_data = bank_read_data[bank_select_reg*WIDTH+:WIDTH];
+    end else begin : gen_single_bank
+      assign selected_data = bank_read_data;
+    end
+  endgenerate
 
   assign read_data = read_data_reg;
 

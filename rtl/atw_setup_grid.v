@@ -48,6 +48,7 @@ module atw_setup_grid #(
   localparam POS_W = 16;  // integer texel position of a grid point
   localparam BOX_W = 18;  // padded box edge before clamping
   localparam POINTS = 25;
+  localparam POINT_SLOTS = 32;  // a power of two, so every 5-bit index is in range
   localparam CELLS = 16;
   localparam [3:0] LAST_CELL = 4'd15;
   localparam DESC_W = 1 + `ATW_BAND_W + `ATW_TILE_W + 2 + 2 + 2 + 5 + `ATW_G_W;
@@ -198,9 +199,9 @@ module atw_setup_grid #(
   );
 
   // POINT RESULTS
-  reg [POINTS-1:0] point_front_reg;
-  reg [POS_W-1:0] point_x_reg[0:POINTS-1];
-  reg [POS_W-1:0] point_y_reg[0:POINTS-1];
+  reg [POINT_SLOTS-1:0] point_front_reg;
+  reg [POS_W-1:0] point_x_reg[0:POINT_SLOTS-1];
+  reg [POS_W-1:0] point_y_reg[0:POINT_SLOTS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -455,8 +456,9 @@ module atw_setup_grid #(
   reg emit_first_reg;
 
   wire tile_whole = poison_reg || !union_any_reg[TILE_UNION] || union_fits_reg[TILE_UNION];
-  wire [2:0] emit_union = {1'b0, emit_quadrant_reg};
-  wire quadrant_whole = !union_any_reg[emit_union] || union_fits_reg[emit_union];
+  wire [3:0] quadrant_any = union_any_reg[3:0];
+  wire [3:0] quadrant_fits = union_fits_reg[3:0];
+  wire quadrant_whole = !quadrant_any[emit_quadrant_reg] || quadrant_fits[emit_quadrant_reg];
   wire [3:0] emit_cell_index = {
     emit_quadrant_reg[1], emit_cell_reg[1], emit_quadrant_reg[0], emit_cell_reg[0]
   };
@@ -478,7 +480,7 @@ module atw_setup_grid #(
       desc_sub_x       = {emit_quadrant_reg[0], 1'b0};
       desc_sub_y       = {emit_quadrant_reg[1], 1'b0};
       desc_size        = `ATW_SIZE_16;
-      desc_transparent = !union_any_reg[emit_union];
+      desc_transparent = !quadrant_any[emit_quadrant_reg];
       desc_last        = (emit_quadrant_reg == 2'd3);
     end else begin
       desc_sub_x       = {emit_quadrant_reg[0], emit_cell_reg[0]};

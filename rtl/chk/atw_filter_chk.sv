@@ -48,12 +48,12 @@ module atw_filter_chk (
   logic [1:0] expected_blend;
 
   always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
-      expected_poison[lane] = s_texel_lane_valid[lane] &&
-          ((s_texel_kind[2*lane+:2] == `ATW_KIND_POISONED) ||
-           ((s_texel_kind[2*lane+:2] == `ATW_KIND_SAMPLE) && s_texel_poison[lane]));
-      expected_blend[lane] = s_texel_lane_valid[lane] &&
-          (s_texel_kind[2*lane+:2] == `ATW_KIND_SAMPLE) && !s_texel_poison[lane];
+    for (int lane_index = 0; lane_index < 2; lane_index++) begin
+      expected_poison[lane_index] = s_texel_lane_valid[lane_index] &&
+          ((s_texel_kind[2*lane_index+:2] == `ATW_KIND_POISONED) ||
+           ((s_texel_kind[2*lane_index+:2] == `ATW_KIND_SAMPLE) && s_texel_poison[lane_index]));
+      expected_blend[lane_index] = s_texel_lane_valid[lane_index] &&
+          (s_texel_kind[2*lane_index+:2] == `ATW_KIND_SAMPLE) && !s_texel_poison[lane_index];
     end
   end
 

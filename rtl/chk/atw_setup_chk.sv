@@ -218,7 +218,7 @@ module atw_setup_chk #(
     end else begin
       if (plane_take) begin
         for (int i = 0; i < 4; i++) begin
-          record_id[4'(record_tail[QUEUE_W-1:0]+QUEUE_W'(i))] <= {
+          record_id[record_tail[QUEUE_W-1:0]+QUEUE_W'(i)] <= {
             request_eye, m_plane_band, 6'(4 * request_burst + 6'(i))
           };
         end
