@@ -11,7 +11,10 @@ module atw_ram_1r1w_chk #(
 
   // The wrapper has no reset, so the first cycles are skipped while the
   // user's control logic is still in reset.
+  // The counter starts from its declared value, because the wrapper has no reset to start it.
+  // verilator lint_off PROCASSINIT
   logic [3:0] settle_count = '0;
+  // verilator lint_on PROCASSINIT
   logic       settled;
 
   always_ff @(posedge clk) begin
