@@ -22,3 +22,13 @@ ELAB := tools/elab.sh
 # VERSIONS
 TOOL_VERSIONS := poppy --version && gatesyn --version && laypnr -version && eqcheck --version && \
 	verilator --version && slang --version
+
+# SYNTHESIS
+# Slow corner (SS), RVT cells, with the SRAM macros as Liberty cells; results in $(BUILD)/synth.
+SYNTH_SDC ?= syn/constraints.sdc
+SYNTH_THREADS ?= 4
+
+.PHONY: synth
+synth: $(DESIGN_F) $(SYNTH_SDC)
+	PLATFORM_DIR=$(PLATFORM_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
+	  tools/synth.sh $(TOP) $(DESIGN_F) $(SYNTH_SDC) $(BUILD)/synth "$(MACRO_NAMES)" "$(PARAMS)"
