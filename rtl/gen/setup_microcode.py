@@ -12,11 +12,6 @@ import sys
 L = {'MUL': 6, 'ADD': 7, 'SUB': 7, 'NEGC': 7, 'LOAD': 7, 'EMAX': 1, 'GI': 4}
 NREG = 64
 
-RAW = (['A%d%d' % (r, c) for r in range(3) for c in range(3)] +
-       ['B%d%d' % (r, c) for r in range(3) for c in range(3)] +
-       ['T0', 'T1', 'T2', 'QW', 'QX', 'QY', 'QZ', 'QX2', 'QY2', 'QZ2', 'ONE', 'X0', 'Y0',
-        'N0', 'N1', 'N2', 'RHO'])
-
 PERSIST = (['B%d%d' % (r, c) for r in range(3) for c in range(3)] +
            ['P%d%d' % (r, c) for r in range(3) for c in range(3)] +
            ['AT0', 'AT1', 'AT2', 'Y0'])
