@@ -107,10 +107,16 @@ module atw_setup_grid #(
   wire signed [BOX_W-1:0] src_y_last = $signed({{(BOX_W - `ATW_COORD_W) {1'b0}}, src_height}) - 1;
 
   // GRID WALK
+  // One point every two cycles: the 48-bit step is added as two halves with
+  // a registered carry, so no stage holds a full-width add.
+  localparam HALF_W = ACC_W / 2;
+
   reg [2:0] grid_i_reg;
   reg [2:0] grid_j_reg;
   reg grid_load_reg;
   reg grid_active_reg;
+  reg grid_high_reg;  // the upper half of the next point is due
+  reg point_valid_reg;  // point_*_reg holds a point not yet projected
   reg signed [ACC_W-1:0] row_u_reg;
   reg signed [ACC_W-1:0] row_v_reg;
   reg signed [ACC_W-1:0] row_w_reg;
@@ -121,33 +127,81 @@ module atw_setup_grid #(
 
   wire grid_last_column = (grid_i_reg == 3'd4);
   wire grid_last_point = grid_last_column && (grid_j_reg == 3'd4);
-  wire signed [ACC_W-1:0] next_row_u = row_u_reg + step_u_y;
-  wire signed [ACC_W-1:0] next_row_v = row_v_reg + step_v_y;
-  wire signed [ACC_W-1:0] next_row_w = row_w_reg + step_w_y;
+
+  // Lower half: a new row starts from the row origin, otherwise from the last point.
+  wire [ACC_W-1:0] base_u = grid_last_column ? row_u_reg : point_u_reg;
+  wire [ACC_W-1:0] base_v = grid_last_column ? row_v_reg : point_v_reg;
+  wire [ACC_W-1:0] base_w = grid_last_column ? row_w_reg : point_w_reg;
+  wire [ACC_W-1:0] step_u = grid_last_column ? step_u_y : step_u_x;
+  wire [ACC_W-1:0] step_v = grid_last_column ? step_v_y : step_v_x;
+  wire [ACC_W-1:0] step_w = grid_last_column ? step_w_y : step_w_x;
+
+  reg [HALF_W:0] low_u_reg;
+  reg [HALF_W:0] low_v_reg;
+  reg [HALF_W:0] low_w_reg;
+  reg [HALF_W-1:0] high_base_u_reg;
+  reg [HALF_W-1:0] high_base_v_reg;
+  reg [HALF_W-1:0] high_base_w_reg;
+  reg [HALF_W-1:0] high_step_u_reg;
+  reg [HALF_W-1:0] high_step_v_reg;
+  reg [HALF_W-1:0] high_step_w_reg;
+  reg new_row_reg;
+
+  wire [HALF_W-1:0] high_u = high_base_u_reg + high_step_u_reg + {{(HALF_W - 1) {1'b0}}, low_u_reg[HALF_W]};
+  wire [HALF_W-1:0] high_v = high_base_v_reg + high_step_v_reg + {{(HALF_W - 1) {1'b0}}, low_v_reg[HALF_W]};
+  wire [HALF_W-1:0] high_w = high_base_w_reg + high_step_w_reg + {{(HALF_W - 1) {1'b0}}, low_w_reg[HALF_W]};
 
   // The walk starts one cycle after the tile is taken, once g_reg holds it.
   always @(posedge clk) begin
     if (!rst_n) begin
       grid_load_reg   <= 1'b0;
       grid_active_reg <= 1'b0;
+      grid_high_reg   <= 1'b0;
+      point_valid_reg <= 1'b0;
       grid_i_reg      <= 3'd0;
       grid_j_reg      <= 3'd0;
     end else begin
-      grid_load_reg <= (state_reg == STATE_IDLE) && tile_accept && !s_tile_poison;
+      grid_load_reg   <= (state_reg == STATE_IDLE) && tile_accept && !s_tile_poison;
+      point_valid_reg <= 1'b0;
       if (grid_load_reg) begin
         grid_active_reg <= 1'b1;
+        grid_high_reg   <= 1'b0;
+        point_valid_reg <= 1'b1;
         grid_i_reg      <= 3'd0;
         grid_j_reg      <= 3'd0;
       end else if (grid_active_reg) begin
-        if (grid_last_point) begin
-          grid_active_reg <= 1'b0;
-        end else if (grid_last_column) begin
-          grid_i_reg <= 3'd0;
-          grid_j_reg <= grid_j_reg + 3'd1;
+        if (!grid_high_reg) begin
+          if (grid_last_point) begin
+            grid_active_reg <= 1'b0;
+          end else begin
+            grid_high_reg <= 1'b1;
+          end
         end else begin
-          grid_i_reg <= grid_i_reg + 3'd1;
+          grid_high_reg   <= 1'b0;
+          point_valid_reg <= 1'b1;
+          if (grid_last_column) begin
+            grid_i_reg <= 3'd0;
+            grid_j_reg <= grid_j_reg + 3'd1;
+          end else begin
+            grid_i_reg <= grid_i_reg + 3'd1;
+          end
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grid_active_reg && !grid_high_reg) begin
+      low_u_reg       <= {1'b0, base_u[HALF_W-1:0]} + {1'b0, step_u[HALF_W-1:0]};
+      low_v_reg       <= {1'b0, base_v[HALF_W-1:0]} + {1'b0, step_v[HALF_W-1:0]};
+      low_w_reg       <= {1'b0, base_w[HALF_W-1:0]} + {1'b0, step_w[HALF_W-1:0]};
+      high_base_u_reg <= base_u[ACC_W-1:HALF_W];
+      high_base_v_reg <= base_v[ACC_W-1:HALF_W];
+      high_base_w_reg <= base_w[ACC_W-1:HALF_W];
+      high_step_u_reg <= step_u[ACC_W-1:HALF_W];
+      high_step_v_reg <= step_v[ACC_W-1:HALF_W];
+      high_step_w_reg <= step_w[ACC_W-1:HALF_W];
+      new_row_reg     <= grid_last_column;
     end
   end
 
@@ -159,18 +213,14 @@ module atw_setup_grid #(
       point_u_reg <= origin_u;
       point_v_reg <= origin_v;
       point_w_reg <= origin_w;
-    end else if (grid_active_reg) begin
-      if (grid_last_column) begin
-        row_u_reg   <= next_row_u;
-        row_v_reg   <= next_row_v;
-        row_w_reg   <= next_row_w;
-        point_u_reg <= next_row_u;
-        point_v_reg <= next_row_v;
-        point_w_reg <= next_row_w;
-      end else begin
-        point_u_reg <= point_u_reg + step_u_x;
-        point_v_reg <= point_v_reg + step_v_x;
-        point_w_reg <= point_w_reg + step_w_x;
+    end else if (grid_active_reg && grid_high_reg) begin
+      point_u_reg <= {high_u, low_u_reg[HALF_W-1:0]};
+      point_v_reg <= {high_v, low_v_reg[HALF_W-1:0]};
+      point_w_reg <= {high_w, low_w_reg[HALF_W-1:0]};
+      if (new_row_reg) begin
+        row_u_reg <= {high_u, low_u_reg[HALF_W-1:0]};
+        row_v_reg <= {high_v, low_v_reg[HALF_W-1:0]};
+        row_w_reg <= {high_w, low_w_reg[HALF_W-1:0]};
       end
     end
   end
@@ -188,7 +238,7 @@ module atw_setup_grid #(
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (1'b1),
-      .in_valid (grid_active_reg),
+      .in_valid (point_valid_reg),
       .in_u     (point_u_reg),
       .in_v     (point_v_reg),
       .in_w     (point_w_reg),
