@@ -245,6 +245,50 @@ rule  condition for a valid set
       ``OUT_BASE + OUT_PITCH OUT_SIZE.HEIGHT`` is at most 2^AXI_ADDR_WIDTH
 ====  ======================================================================
 
+Software sequences
+------------------
+
+Start
+~~~~~
+
+#. Write the shared and both eyes' configuration registers.
+#. Write 1 to ``COMMIT``. The access completes once validation is done.
+   Read ``COMMIT_STATUS``: RESULT is 1 (pending) for a valid set and 3
+   (rejected) otherwise, with RULE and RULE_EYE.
+#. Write ``CTRL.ENABLE`` = 1. The first vsync after that arms a frame and
+   applies the pending set, and COMMIT_APPLIED is raised.
+#. Send poses on the pose stream. Each band raises BAND_DONE when its last
+   write response has returned.
+
+Change of configuration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Software writes the shadow set while the engine runs and commits it. The set
+is applied at the first vsync whose cycle comes after the COMMIT access has
+completed, as soon as no band is in flight, and COMMIT_APPLIED is raised. A
+second commit before that vsync replaces the first. Software may reuse the
+buffers of the old set after COMMIT_APPLIED.
+
+Interrupt handling
+~~~~~~~~~~~~~~~~~~
+
+#. Read ``IRQ_STATUS``.
+#. Handle each set source (for example read ``LAST_BAND`` for BAND_DONE, or
+   the error logs for READ_ERROR and WRITE_ERROR).
+#. Write the handled bits to ``IRQ_RAW`` to clear them. An event that comes in
+   the cycle of the clear keeps its bit set, so no event is lost.
+
+Abort and soft reset
+~~~~~~~~~~~~~~~~~~~~
+
+#. Write ``CTRL.ABORT`` = 1 (or ``CTRL.SOFT_RESET`` = 1).
+#. Wait for ABORT_DONE (or SOFT_RESET_DONE), by interrupt or by polling
+   ``STATUS.ABORT_DONE`` (or ``CTRL.SOFT_RESET`` reading 0). Every AXI
+   transaction has completed by then.
+#. After an abort, commit a new set if needed and write ``CTRL.ENABLE`` = 1.
+   The engine starts at the next vsync. After a soft reset the configuration
+   sets are kept, ENABLE is 0 and the counters and logs are clear.
+
 Memory layouts
 --------------
 
