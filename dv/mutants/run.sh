@@ -1,0 +1,157 @@
+#!/usr/bin/env bash
+# Apply one mutant of the table to a copy of rtl/ and run its test there.
+# Usage: run.sh ID | run.sh --baseline TEST
+# Prints one line: ID RESULT detail, with RESULT one of KILLED, SURVIVED, NOT_BUILT, TIMEOUT,
+# NO_VERDICT or GONE. A baseline run prints PASS or FAIL for the test on the unchanged RTL.
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
+build=${MUTANT_BUILD:-$root/build/mutants}
+timeout_s=${MUTANT_TIMEOUT:-300}
+make_jobs=${MUTANT_MAKE_JOBS:-1}
+tcache_configs=${MUTANT_TCACHE_CONFIGS:-16-8-64 32-32-128 64-64-256}
+
+# ROW
+if [ "${1:-}" = "--baseline" ]; then
+  id=baseline-${2//@/+}
+  test=$2
+  file=""
+else
+  id=$1
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  if [ -z "$row" ]; then
+    echo "$id NO_VERDICT no such row in $table"
+    exit 2
+  fi
+  field() { printf "%s\n" "$row" | cut -f"$1"; }
+  file=$(field 2)
+  line=$(field 3)
+  old=$(field 7)
+  new=$(field 8)
+  test=$(field 9)
+fi
+
+dir=$build/$id
+rm -rf "$dir"
+mkdir -p "$dir"
+
+finish() {
+  echo "$id $1 ${2:-}" | tee "$dir/result"
+  exit 0
+}
+
+# COPY
+# Only rtl/ is copied; the rest of the tree is linked, read-only.
+cp -r "$root/rtl" "$dir/rtl"
+for entry in "$root"/*; do
+  name=$(basename "$entry")
+  case $name in
+    rtl | build) ;;
+    *) ln -s "$entry" "$dir/$name" ;;
+  esac
+done
+
+# MUTATION
+# The old text must be on its line. A line that moved with an edit above it is still found if
+# its text is unique in the file, and otherwise the row is gone.
+if [ -n "$file" ]; then
+  target=$dir/$file
+  if [ ! -f "$target" ]; then
+    finish GONE "$file no longer exists"
+  fi
+  current=$(sed -n "${line}p" "$target" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  where=$line
+  if [ "$current" != "$old" ]; then
+    matches=$(OLD_TEXT="$old" awk '{ text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text);
+      if (text == ENVIRON["OLD_TEXT"]) print NR }' "$target")
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      finish GONE "old text not found once in $file"
+    fi
+    where=$matches
+  fi
+  OLD_TEXT="$old" NEW_TEXT="$new" awk -v where="$where" '
+    NR == where { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] }
+    { print }' "$target" >"$target.mutated" && mv "$target.mutated" "$target"
+  if cmp -s "$target" "$root/$file"; then
+    finish NO_VERDICT "mutation left $file unchanged"
+  fi
+  diff "$root/$file" "$target" >"$dir/mutation.diff"
+  [ "$where" = "$line" ] || echo "moved from line $line to $where" >>"$dir/mutation.diff"
+fi
+
+# VERDICT
+# A kill needs a failure verdict from the test, a failed assertion or the cycle watchdog,
+# which the testbenches report as failures. Anything else that ends a run is not a kill.
+verdict() {
+  local code=$1 log=$2 pass=$3
+  if [ "$code" -eq 124 ]; then
+    echo TIMEOUT
+  elif grep -qE '^FAIL|Assertion failed|watchdog|Verilog \$stop' "$log"; then
+    echo KILLED
+  elif [ "$code" -eq 0 ] && grep -qx "$pass" "$log"; then
+    echo SURVIVED
+  else
+    echo NO_VERDICT
+  fi
+}
+
+make_in() {
+  make --no-print-directory -C "$dir" BUILD=build JOBS="$make_jobs" "$@"
+}
+
+case $test in
+  unit_*)
+    # BUILD AND RUN A UNIT TESTBENCH
+    unit_binaries=""
+    case $test in
+      unit_filter) unit_binaries="build/unit_filter/tb_filter" ;;
+      unit_setup_math) unit_binaries="build/unit_setup_math/Vatw_setup_math" ;;
+      unit_warp) unit_binaries="build/unit_warp/tb_project build/unit_warp/tb_warp" ;;
+    esac
+    if [ -n "$unit_binaries" ] && ! make_in $unit_binaries >"$dir/build.log" 2>&1; then
+      finish NOT_BUILT "see $dir/build.log"
+    fi
+    timeout "$timeout_s" make --no-print-directory -C "$dir" BUILD=build \
+      TCACHE_UNIT_CONFIGS="$tcache_configs" "$test" </dev/null >"$dir/test.log" 2>&1
+    code=$?
+    if grep -q "no build (see" "$dir/test.log"; then
+      finish NOT_BUILT "see $dir/test.log"
+    fi
+    result=$(verdict $code "$dir/test.log" "PASS $test")
+    ;;
+  *)
+    # BUILD AND RUN A TOP-LEVEL TEST
+    name=$(echo "$test" | cut -d@ -f1)
+    seed=$(echo "$test" | cut -d@ -f2)
+    tag=$(echo "$test" | cut -s -d@ -f3)
+    params=""
+    if [ -n "$tag" ]; then
+      params=$(make --no-print-directory -s -C "$dir" -f Makefile \
+        -f <(printf 'print-%%:\n\t@echo $($*)\n') "print-TEST_BUILD_$tag")
+      if [ -z "$params" ]; then
+        finish NO_VERDICT "no parameter set $tag"
+      fi
+    fi
+    if ! make_in tb $params >"$dir/build.log" 2>&1; then
+      finish NOT_BUILT "see $dir/build.log"
+    fi
+    tb=$(ls "$dir"/build/tb/*/Vatw_top 2>/dev/null | head -n 1)
+    if [ ! -x "$tb" ]; then
+      finish NOT_BUILT "no testbench in $dir/build/tb"
+    fi
+    (cd "$dir" && timeout "$timeout_s" "$tb" --test "$name" --seed "$seed" +case="$dir/case" \
+      </dev/null >"$dir/test.log" 2>&1)
+    code=$?
+    result=$(verdict $code "$dir/test.log" "PASS $name")
+    ;;
+esac
+
+detail=$(grep -m1 -E '^FAIL|Assertion failed|watchdog' "$dir/test.log" | cut -c1-160)
+if [ -z "$file" ]; then
+  case $result in
+    SURVIVED) finish PASS "$test" ;;
+    *) finish FAIL "$test: $result ${detail}" ;;
+  esac
+fi
+finish "$result" "$test${detail:+: $detail}"
