@@ -134,7 +134,8 @@ high except in reset. A packet is complete when its second beat carries
 ``TLAST``. A packet with ``TLAST`` on its first beat, or without ``TLAST`` on
 its second beat, is dropped and reported. After a drop the receiver discards
 beats up to and including the next beat with ``TLAST``, then expects a first
-beat again.
+beat again. A drop found on a beat that carries ``TLAST`` ends there, so the
+next beat is a first beat.
 
 The newest-pose register updates only when a packet completes. An age counter
 counts cycles since that update and saturates. At the latch cycle the band is

@@ -455,7 +455,8 @@ module atw_regs #(
   assign ctrl_enable = enable_reg;
 
   // COMMIT STATUS
-  // An applied set reports applied only when no newer set waits behind it.
+  // An applied set reports applied only when it is the newest commit: no newer
+  // set waits behind it and no newer commit was rejected.
   always @(posedge clk) begin
     if (!rst_n) begin
       result_reg   <= RESULT_NONE;
@@ -467,7 +468,7 @@ module atw_regs #(
         rule_reg     <= {RULE_W{1'b0}};
         rule_eye_reg <= 1'b0;
       end
-      if (set_applied && !set_pending) begin
+      if (set_applied && !set_pending && (result_reg == RESULT_PENDING)) begin
         result_reg   <= RESULT_APPLIED;
         rule_reg     <= {RULE_W{1'b0}};
         rule_eye_reg <= 1'b0;
