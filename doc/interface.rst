@@ -55,8 +55,10 @@ which is held with ``PREADY`` low until validation has finished (at most 8
 wait states). ``PPROT`` is ignored. ``PSTRB`` selects the bytes written in every
 writable register, write-one-to-clear and write-only registers included. ``PSLVERR`` is raised for an unmapped address, for a
 write to a read-only register and for a read of a write-only register; such
-an access changes nothing. Addresses are byte addresses of 32-bit registers,
-and ``paddr[1:0]`` is ignored.
+an access changes nothing and a read returns 0. A write with ``PSTRB`` all zero
+changes nothing, in a write-one-to-clear or write-only register as in any
+other. Addresses are byte addresses of 32-bit registers, and ``paddr[1:0]``
+is ignored.
 
 Pose stream
 ~~~~~~~~~~~
@@ -163,6 +165,11 @@ offset  name                  access  reset       fields
   ``COUNTER_CLEAR`` (bit ``k`` for the counter at ``0x080 + 4 k``). An event
   in the cycle of its clear leaves the counter at 1.
 - The error logs keep the first failure after reset or after their clear.
+  The logged address is the address of the failing burst (ARADDR or AWADDR).
+  ``ERROR_LOG_CLEAR`` returns the address and INFO words to 0.
+- BANDS_DROPPED counts bands, so an overrun that drops three bands adds 3.
+- RULE and RULE_EYE read 0 unless RESULT is rejected. LAST_TIMESTAMP reads 0
+  after a band that latched the identity pose because no pose had arrived.
 
 Interrupts
 ~~~~~~~~~~
