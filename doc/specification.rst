@@ -527,12 +527,15 @@ Abort and soft reset
 ~~~~~~~~~~~~~~~~~~~~
 
 Both drain the engine in the same way. No new band starts, no new AR or AW is
-issued, R data of outstanding reads is accepted and dropped, W data is sent
+presented from the fourth cycle after the CTRL write that starts the sequence
+(an AR or AW already presented stays until it is accepted), R data of outstanding reads is accepted and dropped, W data is sent
 for every AW already issued, and every B response is collected. When nothing
 is outstanding on AXI, every engine unit is reset for two cycles, which
 flushes the queues and forgets the newest pose.
 
 - Abort then clears ``ENABLE``, disarms the frame and sets ``ABORT_DONE``.
+  CTRL and STATUS show the end of the sequence from the cycle after the
+  ABORT_DONE or SOFT_RESET_DONE interrupt bit is set.
   The engine restarts at the first vsync after software sets ``ENABLE``.
 - Soft reset also clears ENABLE, COMMIT_STATUS, LAST_BAND, LAST_TIMESTAMP,
   the error logs, the counters and IRQ_RAW. It keeps the APB interface, the

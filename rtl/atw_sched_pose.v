@@ -35,7 +35,6 @@ module atw_sched_pose (
   localparam [1:0] RX_SECOND = 2'd1;
   localparam [1:0] RX_DISCARD = 2'd2;
 
-  reg tready_reg;
   reg [1:0] rx_state_reg;
   reg [1:0] rx_state_next;
   reg [POSE_W-1:0] first_beat_reg;  // beat 0 of the packet in progress
@@ -46,7 +45,7 @@ module atw_sched_pose (
   reg accepted_reg;
   reg dropped_reg;
 
-  wire beat = s_axis_pose_tvalid && tready_reg;
+  wire beat = s_axis_pose_tvalid;
   reg complete;
   reg drop;
 
@@ -86,7 +85,6 @@ module atw_sched_pose (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tready_reg     <= 1'b0;
       rx_state_reg   <= RX_FIRST;
       pose_valid_reg <= 1'b0;
       pose_reg       <= IDENTITY_POSE;
@@ -95,7 +93,6 @@ module atw_sched_pose (
       accepted_reg   <= 1'b0;
       dropped_reg    <= 1'b0;
     end else begin
-      tready_reg   <= 1'b1;
       rx_state_reg <= rx_state_next;
       accepted_reg <= complete;
       dropped_reg  <= drop;
@@ -117,8 +114,10 @@ module atw_sched_pose (
   end
 
   // OUTPUTS
-  // Gated by the reset itself, so no beat is taken in the first cycle of a reset.
-  assign s_axis_pose_tready = tready_reg && rst_n;
+  // The receiver never holds a beat back, so it is ready exactly when out of
+  // reset. Taking the reset itself makes it low from the first reset cycle and
+  // high from the first cycle after it.
+  assign s_axis_pose_tready = rst_n;
   assign pose_valid         = pose_valid_reg;
   assign pose               = pose_reg;
   assign pose_timestamp     = timestamp_reg;
