@@ -1,6 +1,7 @@
 #include "axi_memory.h"
 
 #include <cstdio>
+#include <algorithm>
 #include <cstring>
 
 AxiMemory::AxiMemory(const AxiMemoryConfig& config, uint64_t seed)
@@ -10,14 +11,18 @@ AxiMemory::AxiMemory(const AxiMemoryConfig& config, uint64_t seed)
 
 void AxiMemory::write(uint64_t addr, const void* data, size_t size) {
   const uint8_t* bytes = static_cast<const uint8_t*>(data);
-  for (size_t i = 0; i < size; ++i) {
-    uint64_t a = addr + i;
-    auto& page = pages_[a >> 12];
+  while (size > 0) {
+    auto& page = pages_[addr >> 12];
     if (!page) {
       page = std::make_unique<Page>();
       page->fill(config_.fill_byte);
     }
-    (*page)[a & 0xfff] = bytes[i];
+    size_t offset = addr & 0xfff;
+    size_t chunk = std::min(size, size_t(4096) - offset);
+    std::memcpy(page->data() + offset, bytes, chunk);
+    addr += chunk;
+    bytes += chunk;
+    size -= chunk;
   }
 }
 
@@ -174,7 +179,9 @@ void AxiMemory::sample(uint64_t cycle, const AxiMasterPins& m) {
     burst.len = m.arlen;
     burst.size = m.arsize;
     burst.resp = error_response(m.araddr, uint64_t(m.arlen + 1) << m.arsize, false);
-    burst.ready_cycle = cycle + (config_.read_latency ? config_.read_latency : 1);
+    unsigned jitter =
+        config_.read_latency_jitter ? unsigned(rng_() % (config_.read_latency_jitter + 1)) : 0;
+    burst.ready_cycle = cycle + (config_.read_latency ? config_.read_latency : 1) + jitter;
     reads_[m.arid].push_back(burst);
     stats_.read_bursts++;
     if (burst.resp != AXI_OKAY) stats_.read_error_bursts++;
@@ -183,8 +190,9 @@ void AxiMemory::sample(uint64_t cycle, const AxiMasterPins& m) {
     stats_.reads_outstanding++;
     if (stats_.reads_outstanding > stats_.reads_outstanding_max)
       stats_.reads_outstanding_max = stats_.reads_outstanding;
-    if (record_)
-      records_.push_back({false, burst.id, burst.addr, burst.len, burst.resp, cycle});
+    AxiBurstRecord entry{false, burst.id, burst.addr, burst.len, burst.resp, cycle};
+    if (record_) records_.push_back(entry);
+    for (auto& observer : burst_observers_) observer(entry);
   }
 
   // Read data
@@ -216,7 +224,9 @@ void AxiMemory::sample(uint64_t cycle, const AxiMasterPins& m) {
     stats_.writes_outstanding++;
     if (stats_.writes_outstanding > stats_.writes_outstanding_max)
       stats_.writes_outstanding_max = stats_.writes_outstanding;
-    if (record_) records_.push_back({true, burst.id, burst.addr, burst.len, burst.resp, cycle});
+    AxiBurstRecord entry{true, burst.id, burst.addr, burst.len, burst.resp, cycle};
+    if (record_) records_.push_back(entry);
+    for (auto& observer : burst_observers_) observer(entry);
   }
 
   // Write data
@@ -242,6 +252,8 @@ void AxiMemory::sample(uint64_t cycle, const AxiMasterPins& m) {
         }
         if (burst.resp == AXI_OKAY) write(lane_base + lane, &m.wdata[lane], 1);
       }
+      AxiWriteBeat beat{cycle, lane_base, m.wstrb, burst.resp, burst.addr};
+      for (auto& observer : write_observers_) observer(beat);
       bool is_last = burst.beat == burst.len;
       if (m.wlast != is_last) {
         char text[96];
@@ -287,7 +299,9 @@ void AxiMemory::drive(uint64_t cycle, AxiSlavePins& s) {
       uint64_t lane_base = addr - addr % config_.data_bytes;
       out_.rvalid = true;
       out_.rid = next->id;
-      out_.rresp = next->resp;
+      // An error range answers only the beats it overlaps, so one bad beat poisons a burst
+      out_.rresp = error_response(addr & ~uint64_t(config_.data_bytes - 1), config_.data_bytes,
+                                  false);
       out_.rlast = next->beat == next->len;
       out_.rdata.fill(0);
       for (unsigned lane = 0; lane < config_.data_bytes; ++lane)

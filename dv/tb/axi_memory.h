@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -62,6 +63,7 @@ struct AxiMemoryConfig {
   unsigned data_bytes = 16;
   unsigned read_burst_bytes = 64;  // 0 accepts any read length
   unsigned read_latency = 160;     // AR handshake to first R beat
+  unsigned read_latency_jitter = 0;  // extra random latency per burst, up to this
   unsigned write_latency = 1;      // last W beat to B
   double arready_gap = 0.0;        // chance per cycle that the channel stalls
   double rvalid_gap = 0.0;
@@ -86,6 +88,15 @@ struct AxiErrorRange {
   uint32_t resp;
   bool read;
   bool write;
+};
+
+// One accepted W beat; bytes [lane_base, lane_base + data_bytes) under the strobe mask
+struct AxiWriteBeat {
+  uint64_t cycle;
+  uint64_t lane_base;
+  uint32_t strb;
+  uint32_t resp;  // of the burst the beat belongs to
+  uint64_t burst_addr;
 };
 
 struct AxiStats {
@@ -131,8 +142,18 @@ class AxiMemory {
   void clear_regions() { regions_.clear(); }
   void add_error(uint64_t base, uint64_t size, uint32_t resp, bool read = true, bool write = true);
   void clear_errors() { error_ranges_.clear(); }
+  // Response that an error range gives to the bytes [addr, addr + bytes)
+  uint32_t response(uint64_t addr, uint64_t bytes, bool is_write) const {
+    return error_response(addr, bytes, is_write);
+  }
   AxiMemoryConfig& config() { return config_; }
   void set_record(bool on) { record_ = on; }
+
+  // Called at every AR and AW handshake and at every accepted W beat
+  using BurstObserver = std::function<void(const AxiBurstRecord&)>;
+  using WriteObserver = std::function<void(const AxiWriteBeat&)>;
+  void add_burst_observer(BurstObserver observer) { burst_observers_.push_back(observer); }
+  void add_write_observer(WriteObserver observer) { write_observers_.push_back(observer); }
 
   // CYCLE INTERFACE
   // sample() sees the pins just before a rising edge and completes the handshakes of that
@@ -202,5 +223,7 @@ class AxiMemory {
   AxiStats stats_;
   bool record_ = false;
   std::vector<AxiBurstRecord> records_;
+  std::vector<BurstObserver> burst_observers_;
+  std::vector<WriteObserver> write_observers_;
   std::vector<std::string> violations_;
 };

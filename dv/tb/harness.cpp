@@ -147,6 +147,9 @@ void Harness::sample() {
   Vatw_top& t = *top_;
   uint64_t now = cycle_;
 
+  // The pins of this cycle were driven from the display state before it advances
+  unsigned line = display.line();
+  uint64_t vsyncs = display.frames() + (display.vsync() ? 1 : 0);
   display.sample(now);
 
   if (reset_asserted_) {
@@ -196,7 +199,8 @@ void Harness::sample() {
   axi.bready = t.m_axi_bready;
   memory.sample(now, axi);
 
-  if (t.band_done_valid) bands_.push_back({now, t.band_done_band, t.band_done_status});
+  if (t.band_done_valid)
+    bands_.push_back({now, t.band_done_band, t.band_done_status, line, vsyncs});
 }
 
 void Harness::drive() {

@@ -50,6 +50,8 @@ struct BandDone {
   uint64_t cycle;
   unsigned band;
   unsigned status;  // bit 0 stale, 1 late, 2 read error, 3 write error
+  unsigned line;    // display_line in the done cycle
+  uint64_t vsyncs;  // vsync pulses up to and including the done cycle
 };
 
 enum BandStatus : unsigned {
