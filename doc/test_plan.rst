@@ -219,3 +219,352 @@ pixels compared           130,984
 pixels left out           88 (eye-buffer edge), 0 (w near 0)
 largest difference        1 LSB in R, G and B, 0 in A
 ========================  =====================================
+
+Late latch, commit and band scheduling
+--------------------------------------
+
+These tests drive the block through its ports only and take every expected
+value from the Itaipu-ATW specification and the C++ model. They share a frame
+watch in the testbench that loads one or more configurations into the AXI
+memory, each with its own eye buffers, plane records and output images, and
+follows every band from its first plane-record read to its done.
+
+What the ports show
+~~~~~~~~~~~~~~~~~~~
+
+- The pose a band used. When a band retires, we render it in the model with
+  every configuration whose record array it read and with every pose sent so
+  far (newest first), the identity pose and the poses of malformed packets.
+  Both eyes must match every pixel with the same pose and configuration. The
+  poses of a test differ by at least half a degree of yaw or pitch, so no two
+  of them give the same image.
+- The configuration a band ran under, from the same match. Configurations
+  differ in their intrinsics and, except where a test needs shared buffers,
+  in their addresses.
+- The latch cycle itself is internal. For a band whose start line is reached
+  while atw_setup is empty, the start rule fixes it: it is the first cycle of
+  the start line (the cycle after vsync for start line 0). In these tests the
+  band's first plane-record read follows that cycle by 6 or 7 cycles, and we
+  use the read as the start of a band wherever the latch cannot be fixed.
+- The due set and its copy into the active set are internal. We see them
+  through ``STATUS.SET_DUE``, ``COMMIT_STATUS`` and the first plane-record
+  read of the new frame.
+- The stale flag is seen in ``band_done_status``. The age counter is not, so
+  the ages of these tests stay at least 100 cycles from ``STALE_LIMIT``.
+- The cycle in which a ``COMMIT`` access completes is the cycle in which
+  ``PREADY`` is sampled high, so a test that places that cycle first measures
+  the wait states of a valid commit.
+
+Every band is also checked for the late flag against its own frame's epoch
+and deadline line, for error flags (none are injected here), for each
+in-frame pixel written exactly once, and for write bursts in the model's
+order (band, eye, tile, row).
+
+Tests
+~~~~~
+
+Sections are those of the Itaipu-ATW specification, or of the Itaipu-ATW
+interface where the entry says interface.
+
+========================  ==============================================  ========================================
+test                      coverage                                        specification section
+========================  ==============================================  ========================================
+pose_framing              one-beat and three-beat packets after a good    Pose stream
+                          one and right before one; dropped and counted
+                          (``POSES_DROPPED``, ``POSE_ERROR``), the band
+                          uses the last good pose, the next good packet
+                          is taken, ``LAST_TIMESTAMP`` after every latch
+pose_in_latch_cycle       last beat of a new pose accepted 3 cycles       Band scheduling and the late latch;
+                          before to 3 cycles after band 0's latch cycle,  interface, Meeting requests
+                          one frame per offset; the band uses the new
+                          pose only when it was accepted before the
+                          latch cycle, and band 1 always uses it
+pose_freshness            a pose accepted 300 cycles before each band's   Band scheduling and the late latch
+                          setup, behind an older one; every band must
+                          use it
+pose_between_eyes         new poses every 250 cycles while a 256-pixel    Band scheduling and the late latch
+                          band runs, many between the eyes; both eyes
+                          use the band's pose and the next band the
+                          newest
+stale_limit               no pose since reset (identity, stale), ages of  Pose stream
+                          500, 1900 and 2100 cycles and a frame against
+                          a limit of 2000; ``BANDS_STALE`` and ``STALE``
+band_lead_32              ``ACTIVE_START`` 100, ``BAND_LEAD`` 32: no      Band scheduling and the late latch;
+                          band reads records before line ``68 + 32 b``,   Write path and retirement
+                          each starts within 64 cycles of it, left eye
+                          records and output tiles before the right
+                          eye's
+timing_1080p              1125 lines, ``ACTIVE_START`` 41, ``BAND_LEAD``  Band scheduling and the late latch
+                          32, 256 pixels wide with 560 cycles per line
+                          (4198 scaled by 256/1920), target memory
+                          behaviour; band 0 not late
+commit_rules              34 sets, each breaking one part of one rule     Configuration and commit; interface,
+                          (rules 1 to 3, rules 4 to 9 for each eye):      Validation rules
+                          ``COMMIT_STATUS`` rule and eye from the model,
+                          ``COMMIT_REJECTED``, at most 8 wait states;
+                          the next frame keeps the old set, and a valid
+                          set committed before a rejected one applies
+commit_status_newest      ``COMMIT_STATUS`` after a valid commit and a    interface, Control and status
+                          later rejected one, once the valid set is
+                          active
+commit_shadow_any_time    shadow writes while a band runs and no commit;  Configuration and commit
+                          two commits before one vsync, the second
+                          applies
+commit_in_vsync_cycle     ``COMMIT`` completing in the vsync cycle        Configuration and commit; interface,
+                          applies one vsync later, completing the cycle   Meeting requests
+                          before applies at that vsync
+rearm_64                  five back-to-back frames with changes of        Configuration and commit
+                          resolution, intrinsics and buffer addresses;
+                          every band of every frame retires and matches
+                          its frame's set, no drop; re-arm time after
+                          each change
+overrun                   band 1 of four in flight at vsync with a        Configuration and commit; Band
+                          pending set: bands 2 and 3 dropped              scheduling and the late latch
+                          (``BANDS_DROPPED``, ``OVERRUN``), ``SET_DUE``
+                          while band 1 runs, band 1 late, the new frame
+                          starts only after band 1's done
+commit_delayed_switch     as overrun, with a second set committed while   Configuration and commit
+                          the first is due: frame 2 runs the first,
+                          frame 3 the second
+enable_after_abort        abort during band 1 of four, commit and         Abort and soft reset; Configuration and
+                          ``ENABLE`` before band 2's start line: no band  commit
+                          starts before the next vsync, the aborted band
+                          never reports done, the next frame runs the
+                          new set with the identity pose (stale),
+                          nothing counted as dropped
+========================  ==============================================  ========================================
+
+Results
+~~~~~~~
+
+=====================================  =========================================
+measure                                result
+=====================================  =========================================
+pose switch in the latch-cycle sweep   exactly at the latch cycle (accepted one
+                                       cycle before it is used, in it is not)
+pose accepted 300 cycles before setup  used by every band (target met)
+re-arm after a committed change        2 cycles (limit 64), for each of the
+                                       three changes
+first record read after the latch      6 or 7 cycles
+band 0 under 1080p timing              done at line 28 against a deadline at
+                                       line 41
+=====================================  =========================================
+
+``commit_status_newest`` fails: once the valid set becomes active,
+``COMMIT_STATUS`` reads applied, although the newest commit was rejected.
+
+Errors, abort, resets and parameter range
+-----------------------------------------
+
+These tests cover the error paths that the read and write error tests leave
+out, the two drain sequences, ``rst_n`` under traffic and the parameter range.
+Every band that retires is still checked pixel by pixel against the model.
+
+Tests that abort or reset the engine cannot use the scene, whose checks follow
+the AXI order of whole frames. They use a recovery bench that builds the same
+kind of configuration, checks one frame at a time and is told of every engine
+reset. Its poses are sent outside every latch window, so the newest pose
+before a frame's vsync is the one its bands use, and the identity pose with the
+stale flag is expected when none was accepted since the last reset. A monitor
+follows every AXI handshake at the ports, so the drain checks count
+outstanding reads per ID, W bursts per AW and B responses as the slave sees
+them.
+
+A drain is watched from the CTRL write to the rise of ``irq``, which the test
+enables for ``ABORT_DONE`` or ``SOFT_RESET_DONE`` alone. Meanwhile ``CTRL``
+and ``STATUS`` are read in turn. The checks are:
+
+- No AR or AW VALID rises (or stays high after a handshake) later than four
+  cycles after the cycle that completes the CTRL write. The specification
+  gives no such latency, and we propose this bound for it.
+- ``irq`` rises only when no read, W burst or B response is outstanding and
+  the memory holds no open burst.
+- ``TREADY`` is low in one stretch of exactly two cycles (the flush), after
+  the AXI drain and before ``irq`` rises.
+- Reads before the end show the sequence running, reads after it show the
+  values the specification gives. ``SOFT_RESET`` self-clears after the rest of
+  the sequence, and the RTL updates ``CTRL`` and ``STATUS`` one cycle after the
+  raw ``ABORT_DONE`` bit, so both may still show the sequence running in the
+  first two cycles of ``irq``. The specification gives no bound, and we
+  propose this one.
+
+==========================  ================================================  ==========================
+test                        coverage                                          specification section
+==========================  ================================================  ==========================
+read_error_last_tile        a left-eye line that only the band's last tile    Errors, abort and soft
+                            reads fails (SLVERR on seed 1, DECERR on the      reset; Commit and read
+                            last beat on seed 2); poisoned pixels, band
+                            flag, error log and counter; band 1 and the
+                            right eye exact
+read_error_shared_line      2.5 times magnified view, so the failing line of  Commit and read; Fill
+                            each eye feeds dozens of pixels (DR2); every      protocol rules
+                            reader poisoned, and exactly one AR for the line
+                            per eye and band that reads it, checked where no
+                            two lines of an eye and band share a slot
+error_isolation             four bands; record bursts fail in band 1 (both    Errors, abort and soft
+                            eyes) and write rows in band 2 (both eyes);       reset; interface
+                            only those bands flagged, the logs hold the       Registers
+                            first failure's address and band, the counters
+                            count bursts, and each log clears alone
+abort_32_in_flight          abort with 32 fills outstanding and write bursts  Abort and soft reset
+                            open; drain checks, ``ABORT_DONE`` in STATUS and
+                            IRQ_RAW, ``ENABLE`` cleared, no band done for the
+                            cut band; then a commit, ``ENABLE`` and a frame
+                            with no pose (the abort forgets it)
+soft_reset_traffic          soft reset in mid-band after a frame with a read  Abort and soft reset;
+                            and a write error; drain checks, cleared          Configuration and commit
+                            registers, kept configuration and IRQ_ENABLE; a
+                            pose beat waits through the flush and the next
+                            frame uses it without a new commit (DR9)
+rst_n_traffic               ``rst_n`` in mid-traffic with the memory reset    Clock and reset
+                            beside it, then ``rst_n`` after a drained abort;
+                            reset values, quiet ports, full configuration
+                            and a frame after each
+first_cycle_after_reset     APB read and pose beat presented in the first     Clock and reset; Pose
+                            cycle after ``rst_n`` and after the flush of a    stream
+                            soft reset and of an abort; the read completes
+                            without wait states, the beat is accepted at
+                            once, and the next frame uses the packet
+read_ids                    record reads use ``ARID = MAX_READ_BURSTS``,      Fetch; interface AXI4
+                            fills use every index below it, at most           master
+                            ``MAX_READ_BURSTS`` reads in flight; on the
+                            default build, r8, r24 and r64
+params_throughput           one two-eye 1920-wide band at the target          Budgets
+                            conditions on every build; fails below 1.2
+                            pixels per clock on the default build only
+==========================  ================================================  ==========================
+
+The frame-level tests also run on the other parameter sets:
+``frame_small`` on r24, ``read_error_line`` on w64 and w256, ``split_8`` on
+c16, ``read_error_shared_line`` on c64 and ``abort_32_in_flight`` on w64, r8
+and r64. On r8 the abort comes with every one of the eight fill IDs
+outstanding. The scene never keeps more than about 45 fills in flight, so r64
+aborts at 32.
+
+Throughput per build
+~~~~~~~~~~~~~~~~~~~~
+
+The measurement is that of the throughput test, from the band's first
+plane-record read to its done, at full width.
+
+========================  ===============  =====================================
+build                     pixels per clock  bound named by the specification
+========================  ===============  =====================================
+default                   1.66             1.2 target
+AXI_DATA_WIDTH 64         0.99             write channel about 1.0 at 50% WREADY
+AXI_DATA_WIDTH 256        1.68             none
+MAX_READ_BURSTS 8         0.68             latency not hidden below about 13
+MAX_READ_BURSTS 24        1.54             none
+MAX_READ_BURSTS 64        1.69             none
+TCACHE_KB 16              1.66             none
+TCACHE_KB 64              1.66             none
+========================  ===============  =====================================
+
+At this pose every tile fits even the 16 KB window, so the three cache sizes
+fetch the same 7,592 lines and take the same number of cycles.
+
+Register periphery tests
+------------------------
+
+These tests drive the APB slave, the pose port and the display timing of the
+whole block and read back every register through the register header. Expected
+values come from the Itaipu-ATW interface document and, for validation rules,
+from the model's ``validate()``. The sections named below are those of the
+interface document, except Clock and reset and Abort and soft reset, which are
+in the Itaipu-ATW specification. Frames use a small two-eye configuration (64
+output pixels wide, two or three bands) with 200-cycle lines, so that each
+scenario runs for a few thousand cycles.
+
+An APB monitor follows the pins in every test. It counts the cycles with
+``PREADY`` low in each access phase and keeps the ``irq`` level of every
+cycle. At the end of each test, every access must have completed in its first
+access cycle, except a ``COMMIT`` write, which may take up to 8 wait states.
+
+Tests
+~~~~~
+
+==========================  ==================================================  ======================
+test                        covers                                              section
+==========================  ==================================================  ======================
+regs_reset_values           Every register reads its reset value after          Registers, APB4 slave
+                            ``rst_n``, ID included. Every unmapped word of
+                            0x000 to 0xFFC gives ``PSLVERR`` and 0 on a read
+                            and ``PSLVERR`` on a write. Writes of all ones to
+                            read-only registers give ``PSLVERR``, reads of
+                            write-only registers give ``PSLVERR``, and the map
+                            reads its reset values afterwards.
+regs_access                 Every read-write field under all ones and all       APB4 slave, Registers
+                            zeros with each of the 16 ``PSTRB`` values, a bit
+                            walked through all bytes under each ``PSTRB`` on a
+                            sample, and a single walked bit everywhere.
+                            Reserved bits read 0. ``PPROT`` cycles through all
+                            8 values. ``paddr[1:0]`` is ignored. ``PSTRB`` on
+                            W1C ``IRQ_RAW``, on ``COMMIT`` and on
+                            ``COUNTER_CLEAR``.
+regs_header                 Header offsets and field masks against the          Registers, Validation
+                            document, shifts against masks, distinct values in  rules
+                            every read-write register (two names on one offset
+                            show), all ones read back as the header's fields,
+                            both eyes programmed differently through
+                            ``ATW_REG_EYE``. Each validated field is broken
+                            through the header and ``COMMIT_STATUS`` must name
+                            the model's rule and eye.
+irq_sources                 All 11 sources caused at the ports, once disabled   Interrupts
+                            and once enabled: ``IRQ_RAW`` sets, ``IRQ_STATUS``
+                            is ``IRQ_RAW`` and ``IRQ_ENABLE``, ``irq`` equals
+                            ``IRQ_STATUS != 0`` in the cycle of each read, and
+                            W1C clears exactly the bits written.
+irq_clear_same_cycle        The W1C of ``POSE_ERROR`` swept from 4 cycles       Interrupts, Meeting
+                            before to 8 cycles after a short packet's           requests
+                            acceptance. The ``irq`` rise shows the cycle of
+                            the event, so each trial is classed as event
+                            after, in or before the clear's cycle. The same-
+                            cycle case must occur once and leave the bit set,
+                            and no event may be lost.
+counters                    Eight counters from one frame with a stale, late    Control and status
+                            and dropped band, failed reads and writes, and
+                            good and malformed poses. Band status is checked
+                            against the scenario first. ``COUNTER_CLEAR`` bit
+                            k clears counter k alone. A clear swept around a
+                            pose event gives 1 or 0, in order, and never loses
+                            the clear.
+status_registers            ``STATUS.STATE`` idle, running, aborting and soft   Control and status,
+                            reset, ``ARMED``, ``SET_DUE`` with a band in        Abort and soft reset
+                            flight at vsync, ``ABORT_DONE`` and its clear,
+                            ``COMMIT_STATUS`` none, rejected (rule and eye),
+                            pending and applied, ``LAST_BAND`` and
+                            ``LAST_TIMESTAMP`` per band, both error logs and
+                            ``ERROR_LOG_CLEAR``, and what a soft reset keeps
+                            and clears.
+first_access_after_reset    An access whose setup phase is the first cycle      Clock and reset, Abort
+                            with ``rst_n`` high (a read of ID, and a write).    and soft reset
+                            After a soft reset and an abort, back-to-back
+                            reads started at six phases put each of three
+                            registers in the first cycle after the end, in
+                            both APB phases. ``PREADY`` stays low during
+                            ``rst_n``.
+==========================  ==================================================  ======================
+
+Scenarios
+~~~~~~~~~
+
+- Stale bands come from running with no pose since ``rst_n``.
+- Late bands come from a ``BAND_LEAD`` of 2 lines, which leaves a band 400
+  cycles against at least 2,048 cycles of filtering.
+- Dropped bands come from frames shorter than the start line of band 1 or 2.
+- Read errors are SLVERR or DECERR on plane-record bursts, and write errors on
+  output rows, so their count per band is known.
+- ``SET_DUE`` is seen with 12-line frames, in which band 0 is still in flight
+  at the next vsync.
+
+Limits
+~~~~~~
+
+- Counter saturation at all ones is not reached in a short run.
+- The cycle in which a counter counts is not visible at the ports. The
+  counter sweep therefore shows only that the outcomes are legal and ordered.
+  In the default build, ``POSES_DROPPED`` changes outcome at the same offset
+  as the ``POSE_ERROR`` raw bit.
+- The tests assume that ``SRC_PITCH``, ``OUT_PITCH``, the address words and
+  ``STALE_LIMIT`` hold all 32 bits, because the document gives no narrower
+  field.
