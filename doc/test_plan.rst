@@ -388,51 +388,51 @@ and ``STATUS`` are read in turn. The checks are:
   first two cycles of ``irq``. The specification gives no bound, and we
   propose this one.
 
-==========================  ================================================  ==========================
-test                        coverage                                          specification section
-==========================  ================================================  ==========================
-read_error_last_tile        a left-eye line that only the band's last tile    Errors, abort and soft
-                            reads fails (SLVERR on seed 1, DECERR on the      reset; Commit and read
+==========================  ====================================================  ==========================
+test                        coverage                                              specification section
+==========================  ====================================================  ==========================
+read_error_last_tile        a left-eye line that only the band's last tile        Errors, abort and soft
+                            reads fails (SLVERR on seed 1, DECERR on the          reset; Commit and read
                             last beat on seed 2); poisoned pixels, band
                             flag, error log and counter; band 1 and the
                             right eye exact
-read_error_shared_line      2.5 times magnified view, so the failing line of  Commit and read; Fill
-                            each eye feeds dozens of pixels (DR2); every      protocol rules
+read_error_shared_line      2.5 times magnified view, so the failing line of      Commit and read; Fill
+                            each eye feeds dozens of pixels (DR2); every          protocol rules
                             reader poisoned, and exactly one AR for the line
                             per eye and band that reads it, checked where no
                             two lines of an eye and band share a slot
-error_isolation             four bands; record bursts fail in band 1 (both    Errors, abort and soft
-                            eyes) and write rows in band 2 (both eyes);       reset; interface
-                            only those bands flagged, the logs hold the       Registers
+error_isolation             four bands; record bursts fail in band 1 (both        Errors, abort and soft
+                            eyes) and write rows in band 2 (both eyes);           reset; interface
+                            only those bands flagged, the logs hold the           Registers
                             first failure's address and band, the counters
                             count bursts, and each log clears alone
-abort_32_in_flight          abort with 32 fills outstanding and write bursts  Abort and soft reset
+abort_32_in_flight          abort with 32 fills outstanding and write bursts      Abort and soft reset
                             open; drain checks, ``ABORT_DONE`` in STATUS and
                             IRQ_RAW, ``ENABLE`` cleared, no band done for the
                             cut band; then a commit, ``ENABLE`` and a frame
                             with no pose (the abort forgets it)
-soft_reset_traffic          soft reset in mid-band after a frame with a read  Abort and soft reset;
-                            and a write error; drain checks, cleared          Configuration and commit
+soft_reset_traffic          soft reset in mid-band after a frame with a read      Abort and soft reset;
+                            and a write error; drain checks, cleared              Configuration and commit
                             registers, kept configuration and IRQ_ENABLE; a
                             pose beat waits through the flush and the next
                             frame uses it without a new commit (DR9)
-rst_n_traffic               ``rst_n`` in mid-traffic with the memory reset    Clock and reset
+rst_n_traffic               ``rst_n`` in mid-traffic with the memory reset        Clock and reset
                             beside it, then ``rst_n`` after a drained abort;
                             reset values, quiet ports, full configuration
                             and a frame after each
-first_cycle_after_reset     APB read and pose beat presented in the first     Clock and reset; Pose
-                            cycle after ``rst_n`` and after the flush of a    stream
+first_cycle_after_reset     APB read and pose beat presented in the first         Clock and reset; Pose
+                            cycle after ``rst_n`` and after the flush of a        stream
                             soft reset and of an abort; the read completes
                             without wait states, the beat is accepted at
                             once, and the next frame uses the packet
-read_ids                    record reads use ``ARID = MAX_READ_BURSTS``,      Fetch; interface AXI4
-                            fills use every index below it, at most           master
+read_ids                    record reads use ``ARID = MAX_READ_BURSTS``,          Fetch; interface AXI4
+                            fills use every index below it, at most               master
                             ``MAX_READ_BURSTS`` reads in flight; on the
                             default build, r8, r24 and r64
-params_throughput           one two-eye 1920-wide band at the target          Budgets
+params_throughput           one two-eye 1920-wide band at the target              Budgets
                             conditions on every build; fails below 1.2
                             pixels per clock on the default build only
-==========================  ================================================  ==========================
+==========================  ====================================================  ==========================
 
 The frame-level tests also run on the other parameter sets:
 ``frame_small`` on r24, ``read_error_line`` on w64 and w256, ``split_8`` on
