@@ -447,18 +447,18 @@ Throughput per build
 The measurement is that of the throughput test, from the band's first
 plane-record read to its done, at full width.
 
-========================  ===============  =====================================
+========================  ================  =====================================
 build                     pixels per clock  bound named by the specification
-========================  ===============  =====================================
-default                   1.66             1.2 target
-AXI_DATA_WIDTH 64         0.99             write channel about 1.0 at 50% WREADY
-AXI_DATA_WIDTH 256        1.68             none
-MAX_READ_BURSTS 8         0.68             latency not hidden below about 13
-MAX_READ_BURSTS 24        1.54             none
-MAX_READ_BURSTS 64        1.69             none
-TCACHE_KB 16              1.66             none
-TCACHE_KB 64              1.66             none
-========================  ===============  =====================================
+========================  ================  =====================================
+default                   1.66              1.2 target
+AXI_DATA_WIDTH 64         0.99              write channel about 1.0 at 50% WREADY
+AXI_DATA_WIDTH 256        1.68              none
+MAX_READ_BURSTS 8         0.68              latency not hidden below about 13
+MAX_READ_BURSTS 24        1.54              none
+MAX_READ_BURSTS 64        1.69              none
+TCACHE_KB 16              1.66              none
+TCACHE_KB 64              1.66              none
+========================  ================  =====================================
 
 At this pose every tile fits even the 16 KB window, so the three cache sizes
 fetch the same 7,592 lines and take the same number of cycles.
