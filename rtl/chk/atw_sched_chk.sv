@@ -97,7 +97,7 @@ module atw_sched_chk #(
 
   // RESET
   a_tready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !s_axis_pose_tready)
+  assert property (@(posedge clk) !rst_n |-> !s_axis_pose_tready)
   else $error("atw_sched: pose TREADY high in reset");
 
   a_tile_idle_after_reset :
