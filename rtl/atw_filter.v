@@ -124,15 +124,8 @@ module atw_filter (
       wire [WEIGHT_W-1:0] fx_weight = {1'b0, fx};
       wire [WEIGHT_W-1:0] fx_rest = FULL_WEIGHT - fx_weight;
 
-      reg  [WEIGHT_W-1:0] fy_weight_1_reg;
-      reg  [WEIGHT_W-1:0] fy_rest_1_reg;
-
-      always @(posedge clk) begin
-        if (advance) begin
-          fy_weight_1_reg <= {1'b0, fy};
-          fy_rest_1_reg   <= FULL_WEIGHT - {1'b0, fy};
-        end
-      end
+      wire [WEIGHT_W-1:0] fy_weight = {1'b0, fy};
+      wire [WEIGHT_W-1:0] fy_rest = FULL_WEIGHT - fy_weight;
 
       for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : gen_channel
         localparam integer BASE = lane * 4 * TEXEL_W + channel * CHANNEL_W;
@@ -143,13 +136,21 @@ module atw_filter (
         wire [CHANNEL_W-1:0] t11 = s_texel_data[BASE+3*TEXEL_W+:CHANNEL_W];
 
         // Stage 1: blend along x
+        // Each channel holds its own copy of the y weights, which keeps their fan-out to one
+        // multiplier.
         reg [ROW_W-1:0] top_1_reg;
         reg [ROW_W-1:0] bottom_1_reg;
+        (* keep *)
+        reg [WEIGHT_W-1:0] fy_weight_1_reg;
+        (* keep *)
+        reg [WEIGHT_W-1:0] fy_rest_1_reg;
 
         always @(posedge clk) begin
           if (advance) begin
-            top_1_reg    <= t00 * fx_rest + t10 * fx_weight;
-            bottom_1_reg <= t01 * fx_rest + t11 * fx_weight;
+            top_1_reg       <= t00 * fx_rest + t10 * fx_weight;
+            bottom_1_reg    <= t01 * fx_rest + t11 * fx_weight;
+            fy_weight_1_reg <= fy_weight;
+            fy_rest_1_reg   <= fy_rest;
           end
         end
 

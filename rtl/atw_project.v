@@ -44,132 +44,161 @@ module atw_project (
     end
   end
 
-  // STAGE 1: NORMALIZE W
-  reg [ NORM_W-1:0] normal;
-  reg [SHIFT_W-1:0] leading_zeros;
+  // STAGE 1: LEADING ZERO COUNT OF W
+  // A tree over a 64-bit word with w at the top. Each node takes the count of its upper half
+  // while that half holds a one, so an all-zero w counts 63, as a binary search would.
+  localparam integer TREE_W = 64;
+  localparam integer TREE_GROUPS = TREE_W / 2;
+  localparam integer FLAG_BITS = TREE_W - 1;
+  localparam integer COUNT_BITS = 120;  // (L + 1) bits for each of the 32 >> L groups of level L
 
-  always @(*) begin
-    normal        = in_w[NORM_W-1:0];
-    leading_zeros = {SHIFT_W{1'b0}};
-    if (normal[NORM_W-1-:32] == 32'd0) begin
-      normal           = normal << 32;
-      leading_zeros[5] = 1'b1;
+  function integer count_base;
+    input integer tree_level;
+    integer lower;
+    begin
+      count_base = 0;
+      for (lower = 0; lower < tree_level; lower = lower + 1) begin
+        count_base = count_base + (TREE_GROUPS >> lower) * (lower + 1);
+      end
     end
-    if (normal[NORM_W-1-:16] == 16'd0) begin
-      normal           = normal << 16;
-      leading_zeros[4] = 1'b1;
-    end
-    if (normal[NORM_W-1-:8] == 8'd0) begin
-      normal           = normal << 8;
-      leading_zeros[3] = 1'b1;
-    end
-    if (normal[NORM_W-1-:4] == 4'd0) begin
-      normal           = normal << 4;
-      leading_zeros[2] = 1'b1;
-    end
-    if (normal[NORM_W-1-:2] == 2'd0) begin
-      normal           = normal << 2;
-      leading_zeros[1] = 1'b1;
-    end
-    if (!normal[NORM_W-1]) begin
-      normal           = normal << 1;
-      leading_zeros[0] = 1'b1;
-    end
-  end
+  endfunction
 
-  reg [DIVISOR_W-1:0] divisor_1_reg;
-  reg [  SHIFT_W-1:0] top_bit_1_reg;  // position of the leading one of w
-  reg                 front_1_reg;
-  reg [    ACC_W-1:0] u_1_reg;
-  reg [    ACC_W-1:0] v_1_reg;
+  wire [    TREE_W-1:0] tree_input = {in_w[NORM_W-1:0], {(TREE_W - NORM_W) {1'b0}}};
+  wire [ FLAG_BITS-1:0] group_one;  // a group holds a one
+  wire [COUNT_BITS-1:0] group_count;
 
-  always @(posedge clk) begin
-    if (enable) begin
-      divisor_1_reg <= normal[NORM_W-1-:DIVISOR_W];
-      top_bit_1_reg <= TOP_BIT - leading_zeros;
-      front_1_reg   <= !in_w[ACC_W-1] && (in_w != {ACC_W{1'b0}});
-      u_1_reg       <= in_u;
-      v_1_reg       <= in_v;
+  genvar level;
+  genvar group;
+  generate
+    for (group = 0; group < TREE_GROUPS; group = group + 1) begin : gen_pair
+      assign group_one[group]   = tree_input[2*group+1] || tree_input[2*group];
+      assign group_count[group] = !tree_input[2*group+1];
     end
-  end
+    for (level = 1; level < SHIFT_W; level = level + 1) begin : gen_level
+      localparam integer GROUPS = TREE_GROUPS >> level;
+      localparam integer FLAG_BASE = TREE_W - (TREE_W >> level);
+      localparam integer LOWER_FLAG_BASE = TREE_W - (TREE_W >> (level - 1));
+      localparam integer BASE = count_base(level);
+      localparam integer LOWER_BASE = count_base(level - 1);
+      for (group = 0; group < GROUPS; group = group + 1) begin : gen_group
+        wire upper_one = group_one[LOWER_FLAG_BASE+2*group+1];
+        wire lower_one = group_one[LOWER_FLAG_BASE+2*group];
+        wire [level-1:0] upper_count = group_count[LOWER_BASE+(2*group+1)*level+:level];
+        wire [level-1:0] lower_count = group_count[LOWER_BASE+2*group*level+:level];
 
-  // STAGE 2: SEED
-  wire [SEED_W-1:0] seed;
+        assign group_one[FLAG_BASE+group] = upper_one || lower_one;
+        assign group_count[BASE+group*(level+1)+:level+1] = upper_one ?
+            {1'b0, upper_count} : {1'b1, lower_count};
+      end
+    end
+  endgenerate
 
-  atw_recip_table u_recip_table (
-      .index(divisor_1_reg[DIVISOR_W-2-:INDEX_W]),
-      .seed (seed)
-  );
+  wire [SHIFT_W-1:0] leading_zeros = group_count[COUNT_BITS-1-:SHIFT_W];
+  wire               w_nonzero = group_one[FLAG_BITS-1];
 
-  reg [DIVISOR_W-1:0] divisor_2_reg;
-  reg [   SEED_W-1:0] seed_2_reg;
-  reg [  SHIFT_W-1:0] top_bit_2_reg;
-  reg                 front_2_reg;
-  reg [    ACC_W-1:0] u_2_reg;
-  reg [    ACC_W-1:0] v_2_reg;
+  reg  [ NORM_W-1:0] w_1_reg;
+  reg  [SHIFT_W-1:0] leading_zeros_1_reg;
+  reg                front_1_reg;
+  reg  [  ACC_W-1:0] u_1_reg;
+  reg  [  ACC_W-1:0] v_1_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      divisor_2_reg <= divisor_1_reg;
-      seed_2_reg    <= seed;
-      top_bit_2_reg <= top_bit_1_reg;
+      w_1_reg             <= in_w[NORM_W-1:0];
+      leading_zeros_1_reg <= leading_zeros;
+      front_1_reg         <= !in_w[ACC_W-1] && w_nonzero;
+      u_1_reg             <= in_u;
+      v_1_reg             <= in_v;
+    end
+  end
+
+  // STAGE 2: NORMALIZE W
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [   NORM_W-1:0] normal = w_1_reg << leading_zeros_1_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg  [DIVISOR_W-1:0] divisor_2_reg;
+  reg  [  SHIFT_W-1:0] top_bit_2_reg;  // position of the leading one of w
+  reg                  front_2_reg;
+  reg  [    ACC_W-1:0] u_2_reg;
+  reg  [    ACC_W-1:0] v_2_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      divisor_2_reg <= normal[NORM_W-1-:DIVISOR_W];
+      top_bit_2_reg <= TOP_BIT - leading_zeros_1_reg;
       front_2_reg   <= front_1_reg;
       u_2_reg       <= u_1_reg;
       v_2_reg       <= v_1_reg;
     end
   end
 
-  // STAGE 3: P = D R0 AS TWO PARTIAL PRODUCTS
-  reg [2*HALF_W-1:0] p_low_3_reg;
-  reg [  HALF_W+7:0] p_high_3_reg;
-  reg [  SEED_W-1:0] seed_3_reg;
-  reg [ SHIFT_W-1:0] top_bit_3_reg;
-  reg                front_3_reg;
-  reg [   ACC_W-1:0] u_3_reg;
-  reg [   ACC_W-1:0] v_3_reg;
+  // STAGE 3: SEED
+  // The seed is held once per partial product, so that no flop drives both multipliers.
+  wire [SEED_W-1:0] seed;
+
+  atw_recip_table u_recip_table (
+      .index(divisor_2_reg[DIVISOR_W-2-:INDEX_W]),
+      .seed (seed)
+  );
+
+  reg [DIVISOR_W-1:0] divisor_3_reg;
+  (* keep *)
+  reg [SEED_W-1:0] seed_low_3_reg;
+  (* keep *)
+  reg [SEED_W-1:0] seed_high_3_reg;
+  reg [SHIFT_W-1:0] top_bit_3_reg;
+  reg front_3_reg;
+  reg [ACC_W-1:0] u_3_reg;
+  reg [ACC_W-1:0] v_3_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      p_low_3_reg   <= divisor_2_reg[HALF_W-1:0] * seed_2_reg;
-      p_high_3_reg  <= divisor_2_reg[DIVISOR_W-1:HALF_W] * seed_2_reg;
-      seed_3_reg    <= seed_2_reg;
-      top_bit_3_reg <= top_bit_2_reg;
-      front_3_reg   <= front_2_reg;
-      u_3_reg       <= u_2_reg;
-      v_3_reg       <= v_2_reg;
+      divisor_3_reg   <= divisor_2_reg;
+      seed_low_3_reg  <= seed;
+      seed_high_3_reg <= seed;
+      top_bit_3_reg   <= top_bit_2_reg;
+      front_3_reg     <= front_2_reg;
+      u_3_reg         <= u_2_reg;
+      v_3_reg         <= v_2_reg;
     end
   end
 
-  // STAGE 4: P >> 16 AND ITS ROUNDING BIT
-  // p stays below 2^40 for every divisor, so p >> 16 fits 24 bits.
-  reg [ERROR_W-1:0] p_upper_4_reg;
-  reg               p_inexact_4_reg;
-  reg [ SEED_W-1:0] seed_4_reg;
-  reg [SHIFT_W-1:0] top_bit_4_reg;
-  reg               front_4_reg;
-  reg [  ACC_W-1:0] u_4_reg;
-  reg [  ACC_W-1:0] v_4_reg;
+  // STAGE 4: P = D R0 AS TWO PARTIAL PRODUCTS
+  reg [2*HALF_W-1:0] p_low_4_reg;
+  reg [  HALF_W+7:0] p_high_4_reg;
+  reg [  SEED_W-1:0] seed_4_reg;
+  reg [ SHIFT_W-1:0] top_bit_4_reg;
+  reg                front_4_reg;
+  reg [   ACC_W-1:0] u_4_reg;
+  reg [   ACC_W-1:0] v_4_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      p_upper_4_reg   <= {8'd0, p_low_3_reg[2*HALF_W-1:HALF_W]} + p_high_3_reg;
-      p_inexact_4_reg <= (p_low_3_reg[HALF_W-1:0] != {HALF_W{1'b0}});
-      seed_4_reg      <= seed_3_reg;
-      top_bit_4_reg   <= top_bit_3_reg;
-      front_4_reg     <= front_3_reg;
-      u_4_reg         <= u_3_reg;
-      v_4_reg         <= v_3_reg;
+      p_low_4_reg   <= divisor_3_reg[HALF_W-1:0] * seed_low_3_reg;
+      p_high_4_reg  <= divisor_3_reg[DIVISOR_W-1:HALF_W] * seed_high_3_reg;
+      seed_4_reg    <= seed_low_3_reg;
+      top_bit_4_reg <= top_bit_3_reg;
+      front_4_reg   <= front_3_reg;
+      u_4_reg       <= u_3_reg;
+      v_4_reg       <= v_3_reg;
     end
   end
 
   // STAGE 5: E2 = (2^40 - P) >>> 16
   // The floor of (2^40 - p) / 2^16 is 2^24 minus the ceiling of p / 2^16. Over all 2^23 divisors
-  // e2 stays within 0.2% of 2^23, so the difference is taken modulo 2^24.
-  wire [ERROR_W-1:0] error_next = {ERROR_W{1'b0}} - p_upper_4_reg -
-      {{(ERROR_W - 1) {1'b0}}, p_inexact_4_reg};
+  // e2 stays within 0.2% of 2^23, so the difference is taken modulo 2^24. p stays below 2^40, so
+  // p >> 16 fits 24 bits. Both negations are folded into one three-input add, with 2 - c as the
+  // constant term for the ceiling bit c.
+  wire p_inexact = (p_low_4_reg[HALF_W-1:0] != {HALF_W{1'b0}});
+  wire [ERROR_W-1:0] error_next = ~{8'd0, p_low_4_reg[2*HALF_W-1:HALF_W]} + ~p_high_4_reg +
+      {{(ERROR_W - 2) {1'b0}}, !p_inexact, p_inexact};
 
   reg [ERROR_W-1:0] error_5_reg;
-  reg [SEED_W-1:0] seed_5_reg;
+  (* keep *)
+  reg [SEED_W-1:0] seed_low_5_reg;
+  (* keep *)
+  reg [SEED_W-1:0] seed_high_5_reg;
   reg [SHIFT_W-1:0] top_bit_5_reg;
   reg front_5_reg;
   reg [ACC_W-1:0] u_5_reg;
@@ -177,19 +206,20 @@ module atw_project (
 
   always @(posedge clk) begin
     if (enable) begin
-      error_5_reg   <= error_next;
-      seed_5_reg    <= seed_4_reg;
-      top_bit_5_reg <= top_bit_4_reg;
-      front_5_reg   <= front_4_reg;
-      u_5_reg       <= u_4_reg;
-      v_5_reg       <= v_4_reg;
+      error_5_reg     <= error_next;
+      seed_low_5_reg  <= seed_4_reg;
+      seed_high_5_reg <= seed_4_reg;
+      top_bit_5_reg   <= top_bit_4_reg;
+      front_5_reg     <= front_4_reg;
+      u_5_reg         <= u_4_reg;
+      v_5_reg         <= v_4_reg;
     end
   end
 
   // STAGE 6: R0 E2 AS TWO PARTIAL PRODUCTS
   // Bits 14:0 of r0 e2 fall below rc and are dropped here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*HALF_W-1:0] c_low = error_5_reg[HALF_W-1:0] * seed_5_reg;
+  wire [2*HALF_W-1:0] c_low = error_5_reg[HALF_W-1:0] * seed_low_5_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg  [    HALF_W:0] c_low_6_reg;  // bits 31:15 of the low product
@@ -202,7 +232,7 @@ module atw_project (
   always @(posedge clk) begin
     if (enable) begin
       c_low_6_reg   <= c_low[2*HALF_W-1:HALF_W-1];
-      c_high_6_reg  <= error_5_reg[ERROR_W-1:HALF_W] * seed_5_reg;
+      c_high_6_reg  <= error_5_reg[ERROR_W-1:HALF_W] * seed_high_5_reg;
       top_bit_6_reg <= top_bit_5_reg;
       front_6_reg   <= front_5_reg;
       u_6_reg       <= u_5_reg;
@@ -211,21 +241,17 @@ module atw_project (
   end
 
   // STAGE 7: RC = (R0 E2) >>> 15
-  wire [ HALF_W+7:0] recip_upper = {8'd0, c_low_6_reg[HALF_W:1]} + c_high_6_reg;
+  // rc and the coordinates are registered per axis in gen_axis below.
+  wire [HALF_W+7:0] recip_upper = {8'd0, c_low_6_reg[HALF_W:1]} + c_high_6_reg;
+  wire [RECIP_W-1:0] recip = {recip_upper, c_low_6_reg[0]};
 
-  reg  [RECIP_W-1:0] recip_7_reg;
-  reg  [SHIFT_W-1:0] top_bit_7_reg;
-  reg                front_7_reg;
-  reg  [  ACC_W-1:0] u_7_reg;
-  reg  [  ACC_W-1:0] v_7_reg;
+  reg [SHIFT_W-1:0] top_bit_7_reg;
+  reg front_7_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      recip_7_reg   <= {recip_upper, c_low_6_reg[0]};
       top_bit_7_reg <= top_bit_6_reg;
       front_7_reg   <= front_6_reg;
-      u_7_reg       <= u_6_reg;
-      v_7_reg       <= v_6_reg;
     end
   end
 
@@ -249,22 +275,52 @@ module atw_project (
   wire [ACC_W-1:0] coordinate[0:1];
   wire [COORD_Q_W-1:0] projected[0:1];
 
-  assign coordinate[0] = u_7_reg;
-  assign coordinate[1] = v_7_reg;
+  assign coordinate[0] = u_6_reg;
+  assign coordinate[1] = v_6_reg;
 
   genvar axis;
   generate
     for (axis = 0; axis < 2; axis = axis + 1) begin : gen_axis
-      wire [HALF_W-1:0] part_0 = coordinate[axis][HALF_W-1:0];
-      wire [HALF_W-1:0] part_1 = coordinate[axis][2*HALF_W-1:HALF_W];
-      wire signed [HALF_W-1:0] part_2 = coordinate[axis][ACC_W-1:2*HALF_W];
-      wire [HALF_W-1:0] recip_0 = recip_7_reg[HALF_W-1:0];
-      wire [RECIP_W-HALF_W-1:0] recip_1 = recip_7_reg[RECIP_W-1:HALF_W];
+      // Stage 7: one copy of rc per part of the coordinate, and one copy of the coordinate per
+      // half of rc, so that every operand flop drives a single multiplier.
+      (* keep *)
+      reg [  ACC_W-1:0] coordinate_low_7_reg;  // times rc bits 15:0
+      (* keep *)
+      reg [  ACC_W-1:0] coordinate_high_7_reg;  // times rc bits 24:16
+      (* keep *)
+      reg [RECIP_W-1:0] recip_part_0_7_reg;
+      (* keep *)
+      reg [RECIP_W-1:0] recip_part_1_7_reg;
+      (* keep *)
+      reg [RECIP_W-1:0] recip_part_2_7_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          coordinate_low_7_reg  <= coordinate[axis];
+          coordinate_high_7_reg <= coordinate[axis];
+          recip_part_0_7_reg    <= recip;
+          recip_part_1_7_reg    <= recip;
+          recip_part_2_7_reg    <= recip;
+        end
+      end
+
+      wire [HALF_W-1:0] part_0_low = coordinate_low_7_reg[HALF_W-1:0];
+      wire [HALF_W-1:0] part_1_low = coordinate_low_7_reg[2*HALF_W-1:HALF_W];
+      wire signed [HALF_W-1:0] part_2_low = coordinate_low_7_reg[ACC_W-1:2*HALF_W];
+      wire [HALF_W-1:0] part_0_high = coordinate_high_7_reg[HALF_W-1:0];
+      wire [HALF_W-1:0] part_1_high = coordinate_high_7_reg[2*HALF_W-1:HALF_W];
+      wire signed [HALF_W-1:0] part_2_high = coordinate_high_7_reg[ACC_W-1:2*HALF_W];
+      wire [HALF_W-1:0] recip_0_part_0 = recip_part_0_7_reg[HALF_W-1:0];
+      wire [RECIP_W-HALF_W-1:0] recip_1_part_0 = recip_part_0_7_reg[RECIP_W-1:HALF_W];
+      wire [HALF_W-1:0] recip_0_part_1 = recip_part_1_7_reg[HALF_W-1:0];
+      wire [RECIP_W-HALF_W-1:0] recip_1_part_1 = recip_part_1_7_reg[RECIP_W-1:HALF_W];
+      wire [HALF_W-1:0] recip_0_part_2 = recip_part_2_7_reg[HALF_W-1:0];
+      wire [RECIP_W-HALF_W-1:0] recip_1_part_2 = recip_part_2_7_reg[RECIP_W-1:HALF_W];
 
       // Stage 8: six partial products
       // Bits 15:0 of the lowest product sit below every bit the shift keeps and carry nowhere.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [2*HALF_W-1:0] pp_00 = part_0 * recip_0;
+      wire [2*HALF_W-1:0] pp_00 = part_0_low * recip_0_part_0;
       /* verilator lint_on UNUSEDSIGNAL */
 
       reg [HALF_W-1:0] pp_00_reg;  // bits 31:16
@@ -277,11 +333,11 @@ module atw_project (
       always @(posedge clk) begin
         if (enable) begin
           pp_00_reg <= pp_00[2*HALF_W-1:HALF_W];
-          pp_01_reg <= part_0 * recip_1;
-          pp_10_reg <= part_1 * recip_0;
-          pp_11_reg <= part_1 * recip_1;
-          pp_20_reg <= part_2 * $signed({1'b0, recip_0});
-          pp_21_reg <= part_2 * $signed({1'b0, recip_1});
+          pp_01_reg <= part_0_high * recip_1_part_0;
+          pp_10_reg <= part_1_low * recip_0_part_1;
+          pp_11_reg <= part_1_high * recip_1_part_1;
+          pp_20_reg <= part_2_low * $signed({1'b0, recip_0_part_2});
+          pp_21_reg <= part_2_high * $signed({1'b0, recip_1_part_2});
         end
       end
 

@@ -22,8 +22,11 @@ module atw_sf_add #(
   localparam B_MANT_W = MANT_W + 1;
   localparam NEG_MANT_W = MANT_W + 2;
   localparam SUM_W = NEG_MANT_W + MANT_W;
-  localparam LOW_W = SUM_W / 2;
-  localparam HIGH_W = SUM_W - LOW_W;
+  localparam LOW_W = SUM_W / 3;
+  localparam MID_W = SUM_W / 3;
+  localparam HIGH_W = SUM_W - LOW_W - MID_W;
+  localparam MID_LSB = LOW_W;
+  localparam HIGH_LSB = LOW_W + MID_W;
   localparam SHIFT_W = 7;
   localparam COUNT_W = 7;
   localparam [SHIFT_W-1:0] SHIFT_LIMIT = 7'd64;
@@ -128,21 +131,35 @@ module atw_sf_add #(
   end
 
   // STAGE 4: SPLIT SUM WITH CARRY SELECT
+  // Three parts, with the middle and high parts summed for both carries in.
   reg [LOW_W:0] low_sum_reg;
+  reg [MID_W:0] mid_sum_reg;
+  reg [MID_W:0] mid_sum_carry_reg;
   reg [HIGH_W-1:0] high_sum_reg;
   reg [HIGH_W-1:0] high_sum_carry_reg;
   reg [EXP_W-1:0] high_exp_stage4_reg;
 
+  wire [MID_W-1:0] a_mid = a_aligned_reg[MID_LSB+:MID_W];
+  wire [MID_W-1:0] b_mid = b_aligned_reg[MID_LSB+:MID_W];
+  wire [HIGH_W-1:0] a_high = a_aligned_reg[HIGH_LSB+:HIGH_W];
+  wire [HIGH_W-1:0] b_high = b_aligned_reg[HIGH_LSB+:HIGH_W];
+
   always @(posedge clk) begin
     low_sum_reg <= {1'b0, a_aligned_reg[LOW_W-1:0]} + {1'b0, b_aligned_reg[LOW_W-1:0]};
-    high_sum_reg <= a_aligned_reg[SUM_W-1:LOW_W] + b_aligned_reg[SUM_W-1:LOW_W];
-    high_sum_carry_reg <= a_aligned_reg[SUM_W-1:LOW_W] + b_aligned_reg[SUM_W-1:LOW_W] + 1'b1;
+    mid_sum_reg <= {1'b0, a_mid} + {1'b0, b_mid};
+    mid_sum_carry_reg <= {1'b0, a_mid} + {1'b0, b_mid} + 1'b1;
+    high_sum_reg <= a_high + b_high;
+    high_sum_carry_reg <= a_high + b_high + 1'b1;
     high_exp_stage4_reg <= high_exp_stage3_reg;
   end
 
   // STAGE 5: SUM AND LEADING SIGN COUNT
+  wire low_carry = low_sum_reg[LOW_W];
+  wire mid_carry = mid_sum_reg[MID_W] || (low_carry && mid_sum_carry_reg[MID_W]);
   wire [SUM_W-1:0] sum = {
-    low_sum_reg[LOW_W] ? high_sum_carry_reg : high_sum_reg, low_sum_reg[LOW_W-1:0]
+    mid_carry ? high_sum_carry_reg : high_sum_reg,
+    low_carry ? mid_sum_carry_reg[MID_W-1:0] : mid_sum_reg[MID_W-1:0],
+    low_sum_reg[LOW_W-1:0]
   };
   wire [SUM_W-2:0] sign_change = sum[SUM_W-1:1] ^ sum[SUM_W-2:0];
 

@@ -43,16 +43,27 @@ module atw_sf_mul #(
   end
 
   // STAGE 1: OPERANDS
-  reg [MANT_W-1:0] a_mant_reg;
-  reg [MANT_W-1:0] b_mant_reg;
+  // Each mantissa is held twice, one copy for the products with each half of the other operand,
+  // so that a flop drives one multiplier. The copies are kept apart from the equal registers of
+  // the caller, which would otherwise be joined with them.
+  (* keep *)
+  reg [MANT_W-1:0] a_mant_reg;  // times the high half of b
+  (* keep *)
+  reg [MANT_W-1:0] a_mant_copy_reg;  // times the low half of b
+  (* keep *)
+  reg [MANT_W-1:0] b_mant_reg;  // times the high half of a
+  (* keep *)
+  reg [MANT_W-1:0] b_mant_copy_reg;  // times the low half of a
   reg [ EXP_W-1:0] a_exp_reg;
   reg [ EXP_W-1:0] b_exp_reg;
 
   always @(posedge clk) begin
-    a_mant_reg <= op_a[MANT_W-1:0];
-    b_mant_reg <= op_b[MANT_W-1:0];
-    a_exp_reg  <= op_a[`ATW_SF_W-1:MANT_W];
-    b_exp_reg  <= op_b[`ATW_SF_W-1:MANT_W];
+    a_mant_reg      <= op_a[MANT_W-1:0];
+    a_mant_copy_reg <= op_a[MANT_W-1:0];
+    b_mant_reg      <= op_b[MANT_W-1:0];
+    b_mant_copy_reg <= op_b[MANT_W-1:0];
+    a_exp_reg       <= op_a[`ATW_SF_W-1:MANT_W];
+    b_exp_reg       <= op_b[`ATW_SF_W-1:MANT_W];
   end
 
   // STAGE 2: PARTIAL PRODUCTS
@@ -60,25 +71,27 @@ module atw_sf_mul #(
   // signed multiply.
   wire signed [HALF_W-1:0] a_high = a_mant_reg[MANT_W-1:HALF_W];
   wire signed [HALF_W-1:0] b_high = b_mant_reg[MANT_W-1:HALF_W];
-  wire signed [  HALF_W:0] a_low = {1'b0, a_mant_reg[HALF_W-1:0]};
-  wire signed [  HALF_W:0] b_low = {1'b0, b_mant_reg[HALF_W-1:0]};
+  wire signed [HALF_W-1:0] a_high_copy = a_mant_copy_reg[MANT_W-1:HALF_W];
+  wire signed [HALF_W-1:0] b_high_copy = b_mant_copy_reg[MANT_W-1:HALF_W];
+  wire signed [HALF_W:0] a_low = {1'b0, a_mant_reg[HALF_W-1:0]};
+  wire signed [HALF_W:0] b_low = {1'b0, b_mant_reg[HALF_W-1:0]};
 
-  reg signed  [MANT_W-1:0] high_high_reg;
-  reg signed  [  MANT_W:0] high_low_reg;
-  reg signed  [  MANT_W:0] low_high_reg;
-  reg         [MANT_W-1:0] low_low_reg;
-  reg         [ EXP_W-1:0] exp_stage2_reg;
-  reg                      zero_stage2_reg;
+  reg signed [MANT_W-1:0] high_high_reg;
+  reg signed [MANT_W:0] high_low_reg;
+  reg signed [MANT_W:0] low_high_reg;
+  reg [MANT_W-1:0] low_low_reg;
+  reg [EXP_W-1:0] exp_stage2_reg;
+  reg zero_stage2_reg;
 
-  wire        [MANT_W-1:0] low_low = a_mant_reg[HALF_W-1:0] * b_mant_reg[HALF_W-1:0];
+  wire [MANT_W-1:0] low_low = a_mant_copy_reg[HALF_W-1:0] * b_mant_copy_reg[HALF_W-1:0];
 
   always @(posedge clk) begin
     high_high_reg   <= a_high * b_high;
-    high_low_reg    <= a_high * b_low;
-    low_high_reg    <= a_low * b_high;
+    high_low_reg    <= a_high_copy * b_low;
+    low_high_reg    <= a_low * b_high_copy;
     low_low_reg     <= low_low;
     exp_stage2_reg  <= a_exp_reg + b_exp_reg + PRODUCT_POINT;
-    zero_stage2_reg <= (a_mant_reg == {MANT_W{1'b0}}) || (b_mant_reg == {MANT_W{1'b0}});
+    zero_stage2_reg <= (a_mant_copy_reg == {MANT_W{1'b0}}) || (b_mant_copy_reg == {MANT_W{1'b0}});
   end
 
   // STAGE 3: MIDDLE SUM

@@ -174,6 +174,7 @@ module atw_tcache_tag #(
   );
 
   // PIPELINE CONTROL
+  reg                     p_valid_reg;
   reg                     a_valid_reg;
   reg                     b_valid_reg;
   reg                     c_valid_reg;
@@ -252,18 +253,109 @@ module atw_tcache_tag #(
     end
   end
 
-  wire       pair_split = lane_sample[0] && lane_sample[1] && (!fit_x || !fit_y || bank_conflict);
+  wire pair_split = lane_sample[0] && lane_sample[1] && (!fit_x || !fit_y || bank_conflict);
+
+  // STAGE P
+  // The pair and its split decision are registered ahead of entry formation, to keep the fit
+  // and bank tests out of the bank assignment's cycle.
+  localparam P_PAIR_W = POSITION_W + 4 + 4 * `ATW_FRAC_W + 8 + 4;
+
+  reg  [P_PAIR_W-1:0] p_pair_reg;
+  reg                 p_split_reg;
+  reg  [         1:0] p_sample_reg;
+  reg  [2*LINE_W-1:0] p_lx0_reg;
+  reg  [2*LINE_W-1:0] p_lx1_reg;
+  reg  [2*LINE_W-1:0] p_ly0_reg;
+  reg  [2*LINE_W-1:0] p_ly1_reg;
+  reg  [        23:0] p_texel_x_low_reg;
+  reg  [        23:0] p_texel_y_low_reg;
+  reg                 p_valid_next;
+  wire                p_free;
+  wire                p_load = pair_valid && p_free;
+
+  assign pair_ready = p_free;
+
+  always @(*) begin
+    p_valid_next = p_valid_reg;
+    if (p_free) begin
+      p_valid_next = pair_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p_load) begin
+      p_pair_reg <= {
+        pair_eye,
+        pair_band,
+        pair_tile_x,
+        pair_px,
+        pair_py,
+        pair_first_of_eye,
+        pair_last_of_tile,
+        pair_last_of_band,
+        pair_kind,
+        pair_fx,
+        pair_fy,
+        pair_x0[COORD_W+:2],
+        pair_x0[0+:2],
+        pair_y0[COORD_W+:2],
+        pair_y0[0+:2],
+        pair_x_clamp,
+        pair_y_clamp
+      };
+      p_split_reg <= pair_split;
+      p_sample_reg <= lane_sample;
+      p_lx0_reg <= lane_lx0;
+      p_lx1_reg <= lane_lx1;
+      p_ly0_reg <= lane_ly0;
+      p_ly1_reg <= lane_ly1;
+      p_texel_x_low_reg <= texel_x_low;
+      p_texel_y_low_reg <= texel_y_low;
+    end
+  end
+
+  wire                     p_eye;
+  wire [  `ATW_BAND_W-1:0] p_band;
+  wire [  `ATW_TILE_W-1:0] p_tile_x;
+  wire [              4:0] p_px;
+  wire [              4:0] p_py;
+  wire                     p_first_of_eye;
+  wire                     p_last_of_tile;
+  wire                     p_last_of_band;
+  wire [              3:0] p_kind;
+  wire [2*`ATW_FRAC_W-1:0] p_fx;
+  wire [2*`ATW_FRAC_W-1:0] p_fy;
+  wire [              3:0] p_x_low;
+  wire [              3:0] p_y_low;
+  wire [              1:0] p_x_clamp;
+  wire [              1:0] p_y_clamp;
+
+  assign {p_eye,
+          p_band,
+          p_tile_x,
+          p_px,
+          p_py,
+          p_first_of_eye,
+          p_last_of_tile,
+          p_last_of_band,
+          p_kind,
+          p_fx,
+          p_fy,
+          p_x_low,
+          p_y_low,
+          p_x_clamp,
+          p_y_clamp} = p_pair_reg;
 
   // ENTRY FORMATION
   reg        second_reg;
   reg        second_next;
-  wire       split_first = pair_split && !second_reg;
-  wire       split_second = pair_split && second_reg;
+  wire       split_first = p_split_reg && !second_reg;
+  wire       split_second = p_split_reg && second_reg;
   wire [1:0] entry_lane_valid = split_first ? 2'b01 : (split_second ? 2'b10 : 2'b11);
-  wire [1:0] entry_need = entry_lane_valid & lane_sample;
-  wire       a_load = pair_valid && a_free;
+  wire [1:0] entry_need = entry_lane_valid & p_sample_reg;
+  wire       a_load = p_valid_reg && a_free;
 
-  assign pair_ready = a_free && !split_first;
+  assign p_free = !p_valid_reg || (a_free && !split_first);
 
   always @(*) begin
     second_next = second_reg;
@@ -291,15 +383,15 @@ module atw_tcache_tag #(
     entry_ly = {(TAG_BANKS * LINE_W) {1'b0}};
     for (bank = 0; bank < TAG_BANKS; bank = bank + 1) begin
       for (lane = 1; lane >= 0; lane = lane - 1) begin
-        lane_x_hit = (lane_lx0[lane*LINE_W] == bank[0]) || (lane_lx1[lane*LINE_W] == bank[0]);
-        lane_y_hit = (lane_ly0[lane*LINE_W] == bank[1]) || (lane_ly1[lane*LINE_W] == bank[1]);
+        lane_x_hit = (p_lx0_reg[lane*LINE_W] == bank[0]) || (p_lx1_reg[lane*LINE_W] == bank[0]);
+        lane_y_hit = (p_ly0_reg[lane*LINE_W] == bank[1]) || (p_ly1_reg[lane*LINE_W] == bank[1]);
         if (entry_need[lane] && lane_x_hit && lane_y_hit) begin
           entry_used[bank] = 1'b1;
           entry_lane_banks[lane*4+bank] = 1'b1;
-          entry_lx[bank*LINE_W+:LINE_W] = (lane_lx0[lane*LINE_W] == bank[0])
-              ? lane_lx0[lane*LINE_W+:LINE_W] : lane_lx1[lane*LINE_W+:LINE_W];
-          entry_ly[bank*LINE_W+:LINE_W] = (lane_ly0[lane*LINE_W] == bank[1])
-              ? lane_ly0[lane*LINE_W+:LINE_W] : lane_ly1[lane*LINE_W+:LINE_W];
+          entry_lx[bank*LINE_W+:LINE_W] = (p_lx0_reg[lane*LINE_W] == bank[0])
+              ? p_lx0_reg[lane*LINE_W+:LINE_W] : p_lx1_reg[lane*LINE_W+:LINE_W];
+          entry_ly[bank*LINE_W+:LINE_W] = (p_ly0_reg[lane*LINE_W] == bank[1])
+              ? p_ly0_reg[lane*LINE_W+:LINE_W] : p_ly1_reg[lane*LINE_W+:LINE_W];
         end
       end
     end
@@ -308,11 +400,11 @@ module atw_tcache_tag #(
     data_bank = 3'd0;
     for (lane = 0; lane < 2; lane = lane + 1) begin
       for (texel = 0; texel < 4; texel = texel + 1) begin
-        data_bank = {texel_y_low[(lane*4+texel)*3], texel_x_low[(lane*4+texel)*3+:2]};
+        data_bank = {p_texel_y_low_reg[(lane*4+texel)*3], p_texel_x_low_reg[(lane*4+texel)*3+:2]};
         if (entry_need[lane] && !bank_taken[data_bank]) begin
           bank_taken[data_bank] = 1'b1;
           entry_bank_select[data_bank*2+:2] = {
-            texel_y_low[(lane*4+texel)*3+2], texel_x_low[(lane*4+texel)*3+2]
+            p_texel_y_low_reg[(lane*4+texel)*3+2], p_texel_x_low_reg[(lane*4+texel)*3+2]
           };
         end
       end
@@ -320,23 +412,21 @@ module atw_tcache_tag #(
   end
 
   wire [PAYLOAD_W-1:0] entry_payload = {
-    pair_eye,
-    pair_band,
-    pair_tile_x,
-    pair_px,
-    pair_py,
-    pair_last_of_tile && !split_first,
-    pair_last_of_band && !split_first,
+    p_eye,
+    p_band,
+    p_tile_x,
+    p_px,
+    p_py,
+    p_last_of_tile && !split_first,
+    p_last_of_band && !split_first,
     entry_lane_valid,
-    pair_kind,
-    pair_fx,
-    pair_fy,
-    pair_x0[COORD_W+:2],
-    pair_x0[0+:2],
-    pair_y0[COORD_W+:2],
-    pair_y0[0+:2],
-    pair_x_clamp,
-    pair_y_clamp,
+    p_kind,
+    p_fx,
+    p_fy,
+    p_x_low,
+    p_y_low,
+    p_x_clamp,
+    p_y_clamp,
     entry_lane_banks,
     entry_bank_select
   };
@@ -367,13 +457,13 @@ module atw_tcache_tag #(
   always @(*) begin
     a_valid_next = a_valid_reg;
     if (a_free) begin
-      a_valid_next = pair_valid;
+      a_valid_next = p_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (a_load) begin
-      a_clear_reg   <= pair_first_of_eye && !split_second;
+      a_clear_reg   <= p_first_of_eye && !split_second;
       a_used_reg    <= entry_used;
       a_set_reg     <= entry_set;
       a_tag_reg     <= entry_tag;
@@ -386,7 +476,12 @@ module atw_tcache_tag #(
   reg                        c_clear_reg;
   reg  [      TAG_BANKS-1:0] c_used_reg;
   reg  [TAG_BANKS*SET_W-1:0] c_set_reg;
+  // The tag is held twice: one copy writes the tag store and its bypass, which fan out to every
+  // set, and the other feeds the hit test and the fill requests.
+  (* keep *)
   reg  [TAG_BANKS*TAG_W-1:0] c_tag_reg;
+  (* keep *)
+  reg  [TAG_BANKS*TAG_W-1:0] c_write_tag_reg;
   reg  [      PAYLOAD_W-1:0] c_payload_reg;
   reg  [      TAG_BANKS-1:0] b_used_reg;
   reg  [TAG_BANKS*SET_W-1:0] b_set_reg;
@@ -401,13 +496,13 @@ module atw_tcache_tag #(
   genvar tag_bank;
   generate
     for (tag_bank = 0; tag_bank < TAG_BANKS; tag_bank = tag_bank + 1) begin : gen_tag_bank
-      reg  [TAG_W-1:0] tag_mem                                      [0:SETS-1];
+      reg  [TAG_W-1:0] tag_mem                                            [0:SETS-1];
       reg  [ SETS-1:0] valid_reg;
       reg  [ SETS-1:0] valid_next;
       wire [SET_W-1:0] write_set = c_set_reg[tag_bank*SET_W+:SET_W];
       wire [SET_W-1:0] a_set = a_set_reg[tag_bank*SET_W+:SET_W];
       wire [SET_W-1:0] b_set = b_set_reg[tag_bank*SET_W+:SET_W];
-      wire [TAG_W-1:0] write_tag = c_tag_reg[tag_bank*TAG_W+:TAG_W];
+      wire [TAG_W-1:0] write_tag = c_write_tag_reg[tag_bank*TAG_W+:TAG_W];
       wire             write = c_fire && c_used_reg[tag_bank];
 
       // UPDATE
@@ -491,6 +586,7 @@ module atw_tcache_tag #(
       c_used_reg         <= b_used_reg;
       c_set_reg          <= b_set_reg;
       c_tag_reg          <= b_tag_reg;
+      c_write_tag_reg    <= b_tag_reg;
       c_payload_reg      <= b_payload_reg;
       c_stored_valid_reg <= c_stored_valid_next;
       c_stored_tag_reg   <= c_stored_tag_next;
@@ -500,11 +596,13 @@ module atw_tcache_tag #(
   always @(posedge clk) begin
     if (!rst_n) begin
       second_reg  <= 1'b0;
+      p_valid_reg <= 1'b0;
       a_valid_reg <= 1'b0;
       b_valid_reg <= 1'b0;
       c_valid_reg <= 1'b0;
     end else begin
       second_reg  <= second_next;
+      p_valid_reg <= p_valid_next;
       a_valid_reg <= a_valid_next;
       b_valid_reg <= b_valid_next;
       c_valid_reg <= c_valid_next;

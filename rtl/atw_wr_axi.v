@@ -118,6 +118,7 @@ module atw_wr_axi #(
   localparam [1:0] GEN_IDLE = 2'd0;
   localparam [1:0] GEN_OFFSET = 2'd1;
   localparam [1:0] GEN_ROWS = 2'd2;
+  localparam [1:0] GEN_PRODUCT = 2'd3;
 
   // TILE QUEUE
   // At most two tiles are complete at once, one per buffer, so the queue
@@ -197,10 +198,11 @@ module atw_wr_axi #(
       gen_state_reg <= GEN_IDLE;
     end else begin
       case (gen_state_reg)
-        GEN_IDLE:   if (tile_load) gen_state_reg <= GEN_OFFSET;
-        GEN_OFFSET: gen_state_reg <= GEN_ROWS;
-        GEN_ROWS:   if (emit_last) gen_state_reg <= GEN_IDLE;
-        default:    gen_state_reg <= GEN_IDLE;
+        GEN_IDLE:    if (tile_load) gen_state_reg <= GEN_PRODUCT;
+        GEN_PRODUCT: gen_state_reg <= GEN_OFFSET;
+        GEN_OFFSET:  gen_state_reg <= GEN_ROWS;
+        GEN_ROWS:    if (emit_last) gen_state_reg <= GEN_IDLE;
+        default:     gen_state_reg <= GEN_IDLE;
       endcase
     end
   end
@@ -214,9 +216,14 @@ module atw_wr_axi #(
       gen_slot_reg         <= tile_slot;
       gen_pitch_reg        <= eye_pitch;
       gen_base_reg         <= eye_base;
-      gen_product_reg      <= {{PITCH_W{1'b0}}, entry_band} * {{BAND_W{1'b0}}, eye_pitch};
       gen_rows_left_reg    <= cfg_out_height - {1'b0, entry_band, 5'b0};
       gen_columns_left_reg <= cfg_out_width - {1'b0, entry_x, 5'b0};
+    end
+
+    // The band's row offset is multiplied from the registered band and pitch, in a cycle of
+    // its own between the tile queue read and the offset add.
+    if (gen_state_reg == GEN_PRODUCT) begin
+      gen_product_reg <= {{PITCH_W{1'b0}}, gen_band_reg} * {{BAND_W{1'b0}}, gen_pitch_reg};
     end
 
     if (gen_state_reg == GEN_OFFSET) begin
