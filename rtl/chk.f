@@ -12,3 +12,5 @@ rtl/chk/atw_setup_math_chk.sv
 rtl/chk/atw_tcache_chk.sv
 rtl/chk/atw_warp_chk.sv
 rtl/chk/atw_wr_chk.sv
+rtl/chk/atw_wr_retire_twins_chk.sv
+rtl/chk/atw_tcache_twins_chk.sv

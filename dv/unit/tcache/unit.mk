@@ -8,7 +8,7 @@ TCACHE_UNIT_PASSES ?= 12
 TCACHE_UNIT_RTL := rtl/atw_fifo.v rtl/atw_skid.v rtl/atw_ram_sp.v rtl/atw_ram_1r1w.v \
 	$(wildcard rtl/macros/*.v) rtl/atw_tcache_tag.v rtl/atw_tcache_queue.v \
 	rtl/atw_tcache_data.v rtl/atw_tcache.v
-TCACHE_UNIT_CHK := rtl/chk/atw_fifo_chk.sv rtl/chk/atw_skid_chk.sv \
+TCACHE_UNIT_CHK := rtl/chk/atw_tcache_twins_chk.sv rtl/chk/atw_fifo_chk.sv rtl/chk/atw_skid_chk.sv \
 	rtl/chk/atw_ram_1r1w_chk.sv rtl/chk/atw_tcache_chk.sv
 TCACHE_UNIT_TB := dv/unit/tcache/tb_tcache.cpp
 TCACHE_UNIT_RESULTS := $(foreach config,$(TCACHE_UNIT_CONFIGS),$(TCACHE_UNIT_DIR)/$(config)/result)

@@ -1,0 +1,40 @@
+# FORMAL
+# Every proof is a task of one .sby file in dv/formal, written as NAME:TASK. A proof passes
+# only when SymbiYosys ends with PASS; a failure, an error, a timeout or an undecided result
+# fails the target.
+FORMAL_DIR := dv/formal
+FORMAL_BUILD = $(BUILD)/formal
+FORMAL_PROOFS ?= wr_retire:bmc wr_retire:cover tcache:bmc tcache:cover \
+	tcache_queue:prove tcache_queue:cover fetch:prove fetch:cover
+FORMAL_TIMEOUT ?= 240
+FORMAL_SBY ?= sby
+
+.PHONY: formal
+formal:
+	@mkdir -p $(FORMAL_BUILD); status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  name=$${proof%%:*}; task=$${proof#*:}; \
+	  run=$(FORMAL_BUILD)/$${name}_$$task; log=$$run.log; \
+	  mode=$$(sed -n "s/^$$task: *mode *//p" $(FORMAL_DIR)/$$name.sby); \
+	  depth=$$(sed -n "s/^$$task: *depth *//p" $(FORMAL_DIR)/$$name.sby); \
+	  start=$$(date +%s); \
+	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f -d $$run $(FORMAL_DIR)/$$name.sby $$task \
+	    >$$log 2>&1; code=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  case $$mode in \
+	    bmc) scope="bounded, depth $$depth";; \
+	    cover) scope="every cover reached within $$depth steps";; \
+	    *) scope="unbounded, induction depth $$depth";; \
+	  esac; \
+	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then \
+	    echo "PASS $$name $$task ($$scope, $${seconds} s)"; \
+	  elif [ $$code -eq 124 ]; then \
+	    echo "FAIL $$name $$task: timeout after $(FORMAL_TIMEOUT) s ($$log)"; status=1; \
+	  else \
+	    verdict=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | sed 's/DONE (//'); \
+	    echo "FAIL $$name $$task: $${verdict:-no verdict} ($$log)"; \
+	    grep -E 'failed assertion|Unreached cover' $$log | sed 's/^.*summary: */  /' | head -5; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
