@@ -26,6 +26,11 @@ module atw_project (
   localparam integer ERROR_W = 24;  // e2
   localparam integer RECIP_W = 25;  // rc
   localparam integer HALF_W = 16;
+  localparam integer BYTE_W = 8;
+  localparam integer PART_W = SEED_W + BYTE_W;  // seed times one byte
+  localparam integer RECIP_TOP_W = RECIP_W - HALF_W;
+  localparam integer TOP_PART_W = RECIP_TOP_W + BYTE_W;  // top of rc times one byte
+  localparam integer REMAINDER_W = DIVISOR_W + SEED_W;
   localparam integer PRODUCT_W = 57;  // bits 72:16 of the 48 x 25 product
   localparam integer SPLIT_W = 21;  // low part of the last add
   localparam [31:0] TOP_BIT_VALUE = NORM_W - 1;
@@ -134,7 +139,7 @@ module atw_project (
   end
 
   // STAGE 3: SEED
-  // The seed is held once per partial product, so that no flop drives both multipliers.
+  // The seed is held once per partial product, so that no flop drives two multipliers.
   wire [SEED_W-1:0] seed;
 
   atw_recip_table u_recip_table (
@@ -146,6 +151,8 @@ module atw_project (
   (* keep *)
   reg [SEED_W-1:0] seed_low_3_reg;
   (* keep *)
+  reg [SEED_W-1:0] seed_middle_3_reg;
+  (* keep *)
   reg [SEED_W-1:0] seed_high_3_reg;
   reg [SHIFT_W-1:0] top_bit_3_reg;
   reg front_3_reg;
@@ -154,49 +161,54 @@ module atw_project (
 
   always @(posedge clk) begin
     if (enable) begin
-      divisor_3_reg   <= divisor_2_reg;
-      seed_low_3_reg  <= seed;
-      seed_high_3_reg <= seed;
-      top_bit_3_reg   <= top_bit_2_reg;
-      front_3_reg     <= front_2_reg;
-      u_3_reg         <= u_2_reg;
-      v_3_reg         <= v_2_reg;
+      divisor_3_reg     <= divisor_2_reg;
+      seed_low_3_reg    <= seed;
+      seed_middle_3_reg <= seed;
+      seed_high_3_reg   <= seed;
+      top_bit_3_reg     <= top_bit_2_reg;
+      front_3_reg       <= front_2_reg;
+      u_3_reg           <= u_2_reg;
+      v_3_reg           <= v_2_reg;
     end
   end
 
-  // STAGE 4: P = D R0 AS TWO PARTIAL PRODUCTS
-  reg [2*HALF_W-1:0] p_low_4_reg;
-  reg [  HALF_W+7:0] p_high_4_reg;
-  reg [  SEED_W-1:0] seed_4_reg;
-  reg [ SHIFT_W-1:0] top_bit_4_reg;
-  reg                front_4_reg;
-  reg [   ACC_W-1:0] u_4_reg;
-  reg [   ACC_W-1:0] v_4_reg;
+  // STAGE 4: P = D R0 AS ONE PARTIAL PRODUCT PER BYTE OF D
+  reg [ PART_W-1:0] p_low_4_reg;
+  reg [ PART_W-1:0] p_middle_4_reg;
+  reg [ PART_W-1:0] p_high_4_reg;
+  reg [ SEED_W-1:0] seed_4_reg;
+  reg [SHIFT_W-1:0] top_bit_4_reg;
+  reg               front_4_reg;
+  reg [  ACC_W-1:0] u_4_reg;
+  reg [  ACC_W-1:0] v_4_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      p_low_4_reg   <= divisor_3_reg[HALF_W-1:0] * seed_low_3_reg;
-      p_high_4_reg  <= divisor_3_reg[DIVISOR_W-1:HALF_W] * seed_high_3_reg;
-      seed_4_reg    <= seed_low_3_reg;
-      top_bit_4_reg <= top_bit_3_reg;
-      front_4_reg   <= front_3_reg;
-      u_4_reg       <= u_3_reg;
-      v_4_reg       <= v_3_reg;
+      p_low_4_reg    <= divisor_3_reg[BYTE_W-1:0] * seed_low_3_reg;
+      p_middle_4_reg <= divisor_3_reg[2*BYTE_W-1:BYTE_W] * seed_middle_3_reg;
+      p_high_4_reg   <= divisor_3_reg[DIVISOR_W-1:2*BYTE_W] * seed_high_3_reg;
+      seed_4_reg     <= seed_low_3_reg;
+      top_bit_4_reg  <= top_bit_3_reg;
+      front_4_reg    <= front_3_reg;
+      u_4_reg        <= u_3_reg;
+      v_4_reg        <= v_3_reg;
     end
   end
 
   // STAGE 5: E2 = (2^40 - P) >>> 16
-  // The floor of (2^40 - p) / 2^16 is 2^24 minus the ceiling of p / 2^16. Over all 2^23 divisors
-  // e2 stays within 0.2% of 2^23, so the difference is taken modulo 2^24. p stays below 2^40, so
-  // p >> 16 fits 24 bits. Both negations are folded into one three-input add, with 2 - c as the
-  // constant term for the ceiling bit c.
-  wire p_inexact = (p_low_4_reg[HALF_W-1:0] != {HALF_W{1'b0}});
-  wire [ERROR_W-1:0] error_next = ~{8'd0, p_low_4_reg[2*HALF_W-1:HALF_W]} + ~p_high_4_reg +
-      {{(ERROR_W - 2) {1'b0}}, !p_inexact, p_inexact};
+  // p lies between 1 and 2^40 - 1 for a normalized divisor, so 0 - p modulo 2^40 is exactly
+  // 2^40 - p and its top 24 bits are e2. The three subtractions form one adder tree.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REMAINDER_W-1:0] remainder = {REMAINDER_W{1'b0}} - {16'd0, p_low_4_reg} -
+      {8'd0, p_middle_4_reg, 8'd0} - {p_high_4_reg, 16'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ERROR_W-1:0] error_next = remainder[REMAINDER_W-1-:ERROR_W];
 
   reg [ERROR_W-1:0] error_5_reg;
   (* keep *)
   reg [SEED_W-1:0] seed_low_5_reg;
+  (* keep *)
+  reg [SEED_W-1:0] seed_middle_5_reg;
   (* keep *)
   reg [SEED_W-1:0] seed_high_5_reg;
   reg [SHIFT_W-1:0] top_bit_5_reg;
@@ -206,44 +218,50 @@ module atw_project (
 
   always @(posedge clk) begin
     if (enable) begin
-      error_5_reg     <= error_next;
-      seed_low_5_reg  <= seed_4_reg;
-      seed_high_5_reg <= seed_4_reg;
-      top_bit_5_reg   <= top_bit_4_reg;
-      front_5_reg     <= front_4_reg;
-      u_5_reg         <= u_4_reg;
-      v_5_reg         <= v_4_reg;
+      error_5_reg       <= error_next;
+      seed_low_5_reg    <= seed_4_reg;
+      seed_middle_5_reg <= seed_4_reg;
+      seed_high_5_reg   <= seed_4_reg;
+      top_bit_5_reg     <= top_bit_4_reg;
+      front_5_reg       <= front_4_reg;
+      u_5_reg           <= u_4_reg;
+      v_5_reg           <= v_4_reg;
     end
   end
 
-  // STAGE 6: R0 E2 AS TWO PARTIAL PRODUCTS
-  // Bits 14:0 of r0 e2 fall below rc and are dropped here.
+  // STAGE 6: R0 E2 AS ONE PARTIAL PRODUCT PER BYTE OF E2
+  // Bits 7:0 of the lowest product are final bits of r0 e2 below rc and are dropped here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*HALF_W-1:0] c_low = error_5_reg[HALF_W-1:0] * seed_low_5_reg;
+  wire [ PART_W-1:0] c_low = error_5_reg[BYTE_W-1:0] * seed_low_5_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [    HALF_W:0] c_low_6_reg;  // bits 31:15 of the low product
-  reg  [  HALF_W+7:0] c_high_6_reg;
-  reg  [ SHIFT_W-1:0] top_bit_6_reg;
-  reg                 front_6_reg;
-  reg  [   ACC_W-1:0] u_6_reg;
-  reg  [   ACC_W-1:0] v_6_reg;
+  reg  [ SEED_W-1:0] c_low_6_reg;  // bits 23:8 of the low product
+  reg  [ PART_W-1:0] c_middle_6_reg;
+  reg  [ PART_W-1:0] c_high_6_reg;
+  reg  [SHIFT_W-1:0] top_bit_6_reg;
+  reg                front_6_reg;
+  reg  [  ACC_W-1:0] u_6_reg;
+  reg  [  ACC_W-1:0] v_6_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      c_low_6_reg   <= c_low[2*HALF_W-1:HALF_W-1];
-      c_high_6_reg  <= error_5_reg[ERROR_W-1:HALF_W] * seed_high_5_reg;
-      top_bit_6_reg <= top_bit_5_reg;
-      front_6_reg   <= front_5_reg;
-      u_6_reg       <= u_5_reg;
-      v_6_reg       <= v_5_reg;
+      c_low_6_reg    <= c_low[PART_W-1:BYTE_W];
+      c_middle_6_reg <= error_5_reg[2*BYTE_W-1:BYTE_W] * seed_middle_5_reg;
+      c_high_6_reg   <= error_5_reg[ERROR_W-1:2*BYTE_W] * seed_high_5_reg;
+      top_bit_6_reg  <= top_bit_5_reg;
+      front_6_reg    <= front_5_reg;
+      u_6_reg        <= u_5_reg;
+      v_6_reg        <= v_5_reg;
     end
   end
 
   // STAGE 7: RC = (R0 E2) >>> 15
   // rc and the coordinates are registered per axis in gen_axis below.
-  wire [HALF_W+7:0] recip_upper = {8'd0, c_low_6_reg[HALF_W:1]} + c_high_6_reg;
-  wire [RECIP_W-1:0] recip = {recip_upper, c_low_6_reg[0]};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*HALF_W-1:0] recip_sum = {16'd0, c_low_6_reg} + {8'd0, c_middle_6_reg} +
+      {c_high_6_reg, 8'd0};  // r0 e2 from bit 8
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RECIP_W-1:0] recip = recip_sum[2*HALF_W-1-:RECIP_W];
 
   reg [SHIFT_W-1:0] top_bit_7_reg;
   reg front_7_reg;
@@ -281,83 +299,117 @@ module atw_project (
   genvar axis;
   generate
     for (axis = 0; axis < 2; axis = axis + 1) begin : gen_axis
-      // Stage 7: one copy of rc per part of the coordinate, and one copy of the coordinate per
-      // half of rc, so that every operand flop drives a single multiplier.
+      // Stage 7: one copy of rc per part of the coordinate, with a second copy of its top bits
+      // for the upper bytes of parts 0 and 1, and one copy of the coordinate per slice of rc, so
+      // that every operand flop drives a single multiplier.
       (* keep *)
-      reg [  ACC_W-1:0] coordinate_low_7_reg;  // times rc bits 15:0
+      reg [ACC_W-1:0] coordinate_low_7_reg;  // times rc bits 7:0
       (* keep *)
-      reg [  ACC_W-1:0] coordinate_high_7_reg;  // times rc bits 24:16
+      reg [ACC_W-1:0] coordinate_middle_7_reg;  // times rc bits 15:8
+      (* keep *)
+      reg [ACC_W-1:0] coordinate_high_7_reg;  // times rc bits 24:16
       (* keep *)
       reg [RECIP_W-1:0] recip_part_0_7_reg;
       (* keep *)
       reg [RECIP_W-1:0] recip_part_1_7_reg;
       (* keep *)
       reg [RECIP_W-1:0] recip_part_2_7_reg;
+      (* keep *)
+      reg [RECIP_TOP_W-1:0] recip_top_part_0_7_reg;
+      (* keep *)
+      reg [RECIP_TOP_W-1:0] recip_top_part_1_7_reg;
 
       always @(posedge clk) begin
         if (enable) begin
-          coordinate_low_7_reg  <= coordinate[axis];
-          coordinate_high_7_reg <= coordinate[axis];
-          recip_part_0_7_reg    <= recip;
-          recip_part_1_7_reg    <= recip;
-          recip_part_2_7_reg    <= recip;
+          coordinate_low_7_reg    <= coordinate[axis];
+          coordinate_middle_7_reg <= coordinate[axis];
+          coordinate_high_7_reg   <= coordinate[axis];
+          recip_part_0_7_reg      <= recip;
+          recip_part_1_7_reg      <= recip;
+          recip_part_2_7_reg      <= recip;
+          recip_top_part_0_7_reg  <= recip[RECIP_W-1:HALF_W];
+          recip_top_part_1_7_reg  <= recip[RECIP_W-1:HALF_W];
         end
       end
 
       wire [HALF_W-1:0] part_0_low = coordinate_low_7_reg[HALF_W-1:0];
       wire [HALF_W-1:0] part_1_low = coordinate_low_7_reg[2*HALF_W-1:HALF_W];
       wire signed [HALF_W-1:0] part_2_low = coordinate_low_7_reg[ACC_W-1:2*HALF_W];
+      wire [HALF_W-1:0] part_0_middle = coordinate_middle_7_reg[HALF_W-1:0];
+      wire [HALF_W-1:0] part_1_middle = coordinate_middle_7_reg[2*HALF_W-1:HALF_W];
+      wire signed [HALF_W-1:0] part_2_middle = coordinate_middle_7_reg[ACC_W-1:2*HALF_W];
       wire [HALF_W-1:0] part_0_high = coordinate_high_7_reg[HALF_W-1:0];
       wire [HALF_W-1:0] part_1_high = coordinate_high_7_reg[2*HALF_W-1:HALF_W];
       wire signed [HALF_W-1:0] part_2_high = coordinate_high_7_reg[ACC_W-1:2*HALF_W];
-      wire [HALF_W-1:0] recip_0_part_0 = recip_part_0_7_reg[HALF_W-1:0];
-      wire [RECIP_W-HALF_W-1:0] recip_1_part_0 = recip_part_0_7_reg[RECIP_W-1:HALF_W];
-      wire [HALF_W-1:0] recip_0_part_1 = recip_part_1_7_reg[HALF_W-1:0];
-      wire [RECIP_W-HALF_W-1:0] recip_1_part_1 = recip_part_1_7_reg[RECIP_W-1:HALF_W];
-      wire [HALF_W-1:0] recip_0_part_2 = recip_part_2_7_reg[HALF_W-1:0];
-      wire [RECIP_W-HALF_W-1:0] recip_1_part_2 = recip_part_2_7_reg[RECIP_W-1:HALF_W];
+      wire [BYTE_W-1:0] recip_0_part_0 = recip_part_0_7_reg[BYTE_W-1:0];
+      wire [BYTE_W-1:0] recip_1_part_0 = recip_part_0_7_reg[HALF_W-1:BYTE_W];
+      wire [RECIP_TOP_W-1:0] recip_2_part_0 = recip_part_0_7_reg[RECIP_W-1:HALF_W];
+      wire [BYTE_W-1:0] recip_0_part_1 = recip_part_1_7_reg[BYTE_W-1:0];
+      wire [BYTE_W-1:0] recip_1_part_1 = recip_part_1_7_reg[HALF_W-1:BYTE_W];
+      wire [RECIP_TOP_W-1:0] recip_2_part_1 = recip_part_1_7_reg[RECIP_W-1:HALF_W];
+      wire [BYTE_W-1:0] recip_0_part_2 = recip_part_2_7_reg[BYTE_W-1:0];
+      wire [BYTE_W-1:0] recip_1_part_2 = recip_part_2_7_reg[HALF_W-1:BYTE_W];
+      wire [RECIP_TOP_W-1:0] recip_2_part_2 = recip_part_2_7_reg[RECIP_W-1:HALF_W];
 
-      // Stage 8: six partial products
-      // Bits 15:0 of the lowest product sit below every bit the shift keeps and carry nowhere.
+      // Stage 8: eleven partial products
+      // Parts 0 and 1 take each byte of rc and their own bytes times its top bits, part 2 takes
+      // each of the three slices of rc.
+      // Bits 7:0 of the lowest product sit below every other product and carry nowhere.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [2*HALF_W-1:0] pp_00 = part_0_low * recip_0_part_0;
+      wire [PART_W-1:0] pp_00 = part_0_low * recip_0_part_0;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      reg [HALF_W-1:0] pp_00_reg;  // bits 31:16
-      reg [RECIP_W-1:0] pp_01_reg;
-      reg [2*HALF_W-1:0] pp_10_reg;
-      reg [RECIP_W-1:0] pp_11_reg;
-      reg signed [2*HALF_W:0] pp_20_reg;
-      reg signed [RECIP_W-1:0] pp_21_reg;
+      reg [HALF_W-1:0] pp_00_reg;  // bits 23:8
+      reg [PART_W-1:0] pp_01_reg;
+      reg [TOP_PART_W-1:0] pp_02_reg;
+      reg [TOP_PART_W-1:0] pp_03_reg;
+      reg [PART_W-1:0] pp_10_reg;
+      reg [PART_W-1:0] pp_11_reg;
+      reg [TOP_PART_W-1:0] pp_12_reg;
+      reg [TOP_PART_W-1:0] pp_13_reg;
+      reg signed [PART_W:0] pp_20_reg;
+      reg signed [PART_W:0] pp_21_reg;
+      reg signed [RECIP_W-1:0] pp_22_reg;
 
       always @(posedge clk) begin
         if (enable) begin
-          pp_00_reg <= pp_00[2*HALF_W-1:HALF_W];
-          pp_01_reg <= part_0_high * recip_1_part_0;
+          pp_00_reg <= pp_00[PART_W-1:BYTE_W];
+          pp_01_reg <= part_0_middle * recip_1_part_0;
+          pp_02_reg <= part_0_high[BYTE_W-1:0] * recip_2_part_0;
+          pp_03_reg <= part_0_high[HALF_W-1:BYTE_W] * recip_top_part_0_7_reg;
           pp_10_reg <= part_1_low * recip_0_part_1;
-          pp_11_reg <= part_1_high * recip_1_part_1;
+          pp_11_reg <= part_1_middle * recip_1_part_1;
+          pp_12_reg <= part_1_high[BYTE_W-1:0] * recip_2_part_1;
+          pp_13_reg <= part_1_high[HALF_W-1:BYTE_W] * recip_top_part_1_7_reg;
           pp_20_reg <= part_2_low * $signed({1'b0, recip_0_part_2});
-          pp_21_reg <= part_2_high * $signed({1'b0, recip_1_part_2});
+          pp_21_reg <= part_2_middle * $signed({1'b0, recip_1_part_2});
+          pp_22_reg <= part_2_high * $signed({1'b0, recip_2_part_2});
         end
       end
 
-      // Stage 9: sums at weights 2^16 and 2^32
-      reg [HALF_W-1:0] sum_0_9_reg;
+      // Stage 9: sums at weights 2^8, 2^16 and 2^32
+      // Bits 7:0 of the sum at 2^8 are final, so only its carry moves on.
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [HALF_W+BYTE_W:0] sum_8_9_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
       reg [2*HALF_W:0] sum_16_9_reg;
       reg signed [2*HALF_W+1:0] sum_32_9_reg;
       reg signed [RECIP_W-1:0] sum_48_9_reg;
 
       always @(posedge clk) begin
         if (enable) begin
-          sum_0_9_reg  <= pp_00_reg;
-          sum_16_9_reg <= {8'd0, pp_01_reg} + {1'b0, pp_10_reg};
-          sum_32_9_reg <= {9'd0, pp_11_reg} + {pp_20_reg[2*HALF_W], pp_20_reg};
-          sum_48_9_reg <= pp_21_reg;
+          sum_8_9_reg <= {9'd0, pp_00_reg} + {1'b0, pp_01_reg};
+          sum_16_9_reg <= {16'd0, pp_02_reg} + {8'd0, pp_03_reg, 8'd0} + {9'd0, pp_10_reg} +
+              {1'b0, pp_11_reg, 8'd0};
+          sum_32_9_reg <= {17'd0, pp_12_reg} + {9'd0, pp_13_reg, 8'd0} +
+              {{9{pp_20_reg[PART_W]}}, pp_20_reg} + {pp_21_reg[PART_W], pp_21_reg, 8'd0};
+          sum_48_9_reg <= pp_22_reg;
         end
       end
 
       // Stage 10: one word from bit 16 and one from bit 32
-      wire [2*HALF_W+1:0] low_upper = {18'd0, sum_0_9_reg} + {1'b0, sum_16_9_reg};
+      wire [2*HALF_W+1:0] low_upper = {17'd0, sum_8_9_reg[HALF_W+BYTE_W:BYTE_W]} +
+          {1'b0, sum_16_9_reg};
       wire [RECIP_W-1:0] high_upper = {{(RECIP_W - HALF_W - 2) {sum_32_9_reg[2*HALF_W+1]}},
                                        sum_32_9_reg[2*HALF_W+1:HALF_W]} + sum_48_9_reg;
 

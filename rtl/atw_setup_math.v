@@ -303,8 +303,8 @@ module atw_setup_math (
   end
 
   // INTEGER CONVERSION
-  // Stage 1 reads the entry, stage 2 picks the shift, stage 3 adds the
-  // rounding bit, stage 4 shifts into the output slot.
+  // Stage 1 reads the entry, stage 2 picks the shift, stage 3 shifts, stage 4 rounds into the
+  // output slot.
   reg [2:0] gi_valid_reg;
   reg [SLOT_W-1:0] gi_slot_reg[0:2];
   reg [MANT_W-1:0] gi_mant_reg;
@@ -334,6 +334,10 @@ module atw_setup_math (
   wire [4:0] left_shift = gi_exp_reg[4:0] - emax_reg[4:0] + GI_HEADROOM[4:0];
   wire gi_right = !right_shift[EXP_W] && (right_shift != {(EXP_W + 1) {1'b0}});
 
+  // A rounded right shift by s is taken as a shift by s - 1, then an add of one and a shift by
+  // one, which gives the same floor of (x + 2^(s-1)) / 2^s without an add ahead of the shifter.
+  wire [4:0] right_shift_less_one = right_shift[4:0] - 5'd1;
+
   reg [MANT_W-1:0] gi_mant_stage2_reg;
   reg [4:0] gi_shift_reg;
   reg gi_right_reg;
@@ -342,37 +346,43 @@ module atw_setup_math (
   always @(posedge clk) begin
     gi_mant_stage2_reg <= gi_mant_reg;
     gi_right_reg <= gi_right;
-    gi_shift_reg <= gi_right ? right_shift[4:0] : left_shift;
+    gi_shift_reg <= gi_right ? right_shift_less_one : left_shift;
     gi_zero_reg <= (gi_mant_reg == {MANT_W{1'b0}}) || (gi_right && (right_shift >= $signed(
         GI_RIGHT_LIMIT
     )));
   end
 
-  wire [MANT_W:0] round_bit = {{MANT_W{1'b0}}, 1'b1} << (gi_shift_reg - 1'b1);
-  wire [MANT_W:0] gi_rounded = {gi_mant_stage2_reg[MANT_W-1], gi_mant_stage2_reg} + round_bit;
+  // The right shift sits in a signed wire of its own, because a ternary with
+  // an unsigned arm would turn it into a logical shift.
+  wire signed [GI_W-1:0] gi_mant_signed = {
+    {(GI_W - MANT_W) {gi_mant_stage2_reg[MANT_W-1]}}, gi_mant_stage2_reg
+  };
+  wire signed [GI_W-1:0] gi_shifted_right = gi_mant_signed >>> gi_shift_reg;
+  wire [GI_W-1:0] gi_shifted_left = gi_mant_signed << gi_shift_reg;
 
   reg [GI_W-1:0] gi_stage3_reg;
-  reg [4:0] gi_shift_stage3_reg;
   reg gi_right_stage3_reg;
 
   always @(posedge clk) begin
     if (gi_zero_reg) begin
       gi_stage3_reg <= {GI_W{1'b0}};
     end else if (gi_right_reg) begin
-      gi_stage3_reg <= {{(GI_W - MANT_W - 1) {gi_rounded[MANT_W]}}, gi_rounded};
+      gi_stage3_reg <= gi_shifted_right;
     end else begin
-      gi_stage3_reg <= {{(GI_W - MANT_W) {gi_mant_stage2_reg[MANT_W-1]}}, gi_mant_stage2_reg};
+      gi_stage3_reg <= gi_shifted_left;
     end
-    gi_shift_stage3_reg <= gi_shift_reg;
     gi_right_stage3_reg <= gi_right_reg && !gi_zero_reg;
   end
 
-  // The right shift sits in a signed wire of its own, because a ternary with
-  // an unsigned arm would turn it into a logical shift.
-  wire signed [GI_W-1:0] gi_stage3_signed = gi_stage3_reg;
-  wire signed [GI_W-1:0] gi_shifted_right = gi_stage3_signed >>> gi_shift_stage3_reg;
-  wire [GI_W-1:0] gi_shifted_left = gi_stage3_reg << gi_shift_stage3_reg;
-  wire [GI_W-1:0] gi_value = gi_right_stage3_reg ? gi_shifted_right : gi_shifted_left;
+  // After a right shift the value fits 33 bits, so the rounding add stays that wide.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MANT_W+1:0] gi_incremented = {gi_stage3_reg[MANT_W], gi_stage3_reg[MANT_W:0]} +
+      {{(MANT_W + 1) {1'b0}}, 1'b1};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GI_W-1:0] gi_rounded = {
+    {(GI_W - MANT_W - 1) {gi_incremented[MANT_W+1]}}, gi_incremented[MANT_W+1:1]
+  };
+  wire [GI_W-1:0] gi_value = gi_right_stage3_reg ? gi_rounded : gi_stage3_reg;
 
   reg [`ATW_G_W-1:0] gi_reg;
   integer slot;

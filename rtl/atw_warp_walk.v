@@ -55,6 +55,24 @@ module atw_warp_walk (
   reg [   COLUMN_W-1:0] column_reg;
   reg [      ROW_W-1:0] row_reg;
 
+  // DESCRIPTOR STAGES
+  // A descriptor waits here while the one before it is walked. Its start values are compressed
+  // on entry and added in the following cycle, so that the load at the end of a sub-tile is a
+  // plain select. A descriptor can be taken once its sums have settled.
+  reg                   next_valid_reg;
+  reg                   next_settled_reg;
+  reg [            1:0] next_size_reg;
+  reg [            1:0] next_sub_x_reg;
+  reg [            1:0] next_sub_y_reg;
+  reg                   next_eye_reg;
+  reg [`ATW_BAND_W-1:0] next_band_reg;
+  reg [`ATW_TILE_W-1:0] next_tile_x_reg;
+  reg                   next_transparent_reg;
+  reg                   next_poison_reg;
+  reg                   next_first_of_eye_reg;
+  reg                   next_last_of_tile_reg;
+  reg                   next_last_of_band_reg;
+
   // DESCRIPTOR FIELDS
   reg [            1:0] size_reg;
   reg [            1:0] sub_x_reg;
@@ -90,7 +108,39 @@ module atw_warp_walk (
 
   wire at_last_column = (column_reg == last_column);
   wire at_last_pair = active_reg && at_last_column && (row_reg == last_row);
-  wire take = enable && s_desc_valid && (!active_reg || at_last_pair);
+  wire take = enable && next_settled_reg && (!active_reg || at_last_pair);
+  wire next_ready = !next_valid_reg || take;
+  wire next_load = s_desc_valid && next_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_valid_reg   <= 1'b0;
+      next_settled_reg <= 1'b0;
+    end else begin
+      if (next_load) begin
+        next_valid_reg <= 1'b1;
+      end else if (take) begin
+        next_valid_reg <= 1'b0;
+      end
+      next_settled_reg <= next_valid_reg && !next_load && !take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_load) begin
+      next_size_reg         <= s_desc_size;
+      next_sub_x_reg        <= s_desc_sub_x;
+      next_sub_y_reg        <= s_desc_sub_y;
+      next_eye_reg          <= s_desc_eye;
+      next_band_reg         <= s_desc_band;
+      next_tile_x_reg       <= s_desc_tile_x;
+      next_transparent_reg  <= s_desc_transparent;
+      next_poison_reg       <= s_desc_poison;
+      next_first_of_eye_reg <= s_desc_first_of_eye;
+      next_last_of_tile_reg <= s_desc_last_of_tile;
+      next_last_of_band_reg <= s_desc_last_of_band;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -115,17 +165,17 @@ module atw_warp_walk (
 
   always @(posedge clk) begin
     if (take) begin
-      size_reg         <= s_desc_size;
-      sub_x_reg        <= s_desc_sub_x;
-      sub_y_reg        <= s_desc_sub_y;
-      eye_reg          <= s_desc_eye;
-      band_reg         <= s_desc_band;
-      tile_x_reg       <= s_desc_tile_x;
-      transparent_reg  <= s_desc_transparent;
-      poison_reg       <= s_desc_poison;
-      first_of_eye_reg <= s_desc_first_of_eye;
-      last_of_tile_reg <= s_desc_last_of_tile;
-      last_of_band_reg <= s_desc_last_of_band;
+      size_reg         <= next_size_reg;
+      sub_x_reg        <= next_sub_x_reg;
+      sub_y_reg        <= next_sub_y_reg;
+      eye_reg          <= next_eye_reg;
+      band_reg         <= next_band_reg;
+      tile_x_reg       <= next_tile_x_reg;
+      transparent_reg  <= next_transparent_reg;
+      poison_reg       <= next_poison_reg;
+      first_of_eye_reg <= next_first_of_eye_reg;
+      last_of_tile_reg <= next_last_of_tile_reg;
+      last_of_band_reg <= next_last_of_band_reg;
     end
   end
 
@@ -184,37 +234,58 @@ module atw_warp_walk (
       wire [2*ACC_W-1:0] level_1 = compress(term_x0, term_x1, term_y0);
       wire [2*ACC_W-1:0] level_2 = compress(level_1[ACC_W-1:0], level_1[2*ACC_W-1:ACC_W], term_y1);
       wire [2*ACC_W-1:0] start_0 = compress(level_2[ACC_W-1:0], level_2[2*ACC_W-1:ACC_W], g_2);
-      wire [2*ACC_W-1:0] start_1 = compress(start_0[ACC_W-1:0], start_0[2*ACC_W-1:ACC_W], g_0);
 
-      wire [ACC_W:0] start[0:1];
+      reg [2*ACC_W-1:0] start_0_reg;  // {carry, sum}
+      reg [GI_W-1:0] gi_0_reg;
+      reg [GI_W-1:0] gi_1_reg;
 
-      assign start[0] = split_add(start_0[ACC_W-1:0], start_0[2*ACC_W-1:ACC_W]);
-      assign start[1] = split_add(start_1[ACC_W-1:0], start_1[2*ACC_W-1:ACC_W]);
+      always @(posedge clk) begin
+        if (next_load) begin
+          start_0_reg <= start_0;
+          gi_0_reg    <= gi_0;
+          gi_1_reg    <= gi_1;
+        end
+      end
+
+      wire [ACC_W-1:0] g_0_held = {{(ACC_W - GI_W) {gi_0_reg[GI_W-1]}}, gi_0_reg};
+      wire [ACC_W-1:0] g_1_held = {{(ACC_W - GI_W) {gi_1_reg[GI_W-1]}}, gi_1_reg};
+      wire [2*ACC_W-1:0] start_1 = compress(
+          start_0_reg[ACC_W-1:0], start_0_reg[2*ACC_W-1:ACC_W], g_0_held
+      );
 
       // Row wrap from the last pair of a row to the first of the next: g1 - (n - 2) g0
       reg [ACC_W-1:0] wrap_span;
 
       always @(*) begin
-        case (s_desc_size)
-          `ATW_SIZE_8: wrap_span = g_0 << 3;
-          `ATW_SIZE_16: wrap_span = g_0 << 4;
-          default: wrap_span = g_0 << 5;
+        case (next_size_reg)
+          `ATW_SIZE_8: wrap_span = g_0_held << 3;
+          `ATW_SIZE_16: wrap_span = g_0_held << 4;
+          default: wrap_span = g_0_held << 5;
         endcase
       end
 
       // The complement's +1 goes into the free low bit of the carry vector.
-      wire [2*ACC_W-1:0] wrap_sum = compress(g_1, g_0 << 1, ~wrap_span);
+      wire [2*ACC_W-1:0] wrap_sum = compress(g_1_held, g_0_held << 1, ~wrap_span);
+
+      reg [ACC_W:0] start_reg[0:1];
+      reg [ACC_W:0] wrap_next_reg;
+
+      always @(posedge clk) begin
+        start_reg[0] <= split_add(start_0_reg[ACC_W-1:0], start_0_reg[2*ACC_W-1:ACC_W]);
+        start_reg[1] <= split_add(start_1[ACC_W-1:0], start_1[2*ACC_W-1:ACC_W]);
+        wrap_next_reg <= split_add(
+            wrap_sum[ACC_W-1:0], wrap_sum[2*ACC_W-1:ACC_W] | {{(ACC_W - 1) {1'b0}}, 1'b1}
+        );
+      end
 
       reg [ACC_W-1:0] step_reg;
-      reg [ACC_W:0] wrap_split_reg;
+      reg [  ACC_W:0] wrap_split_reg;
       reg [ACC_W-1:0] wrap_reg;
 
       always @(posedge clk) begin
         if (take) begin
-          step_reg <= g_0 << 1;
-          wrap_split_reg <= split_add(
-              wrap_sum[ACC_W-1:0], wrap_sum[2*ACC_W-1:ACC_W] | {{(ACC_W - 1) {1'b0}}, 1'b1}
-          );
+          step_reg       <= g_0_held << 1;
+          wrap_split_reg <= wrap_next_reg;
         end
       end
 
@@ -240,9 +311,9 @@ module atw_warp_walk (
 
         always @(posedge clk) begin
           if (take) begin
-            high_reg  <= start[lane][ACC_W:HALF_W+1];
-            carry_reg <= start[lane][HALF_W];
-            low_reg   <= start[lane][HALF_W-1:0];
+            high_reg  <= start_reg[lane][ACC_W:HALF_W+1];
+            carry_reg <= start_reg[lane][HALF_W];
+            low_reg   <= start_reg[lane][HALF_W-1:0];
           end else if (enable && active_reg) begin
             high_reg  <= high_sum;
             carry_reg <= low_sum[HALF_W];
@@ -307,7 +378,7 @@ module atw_warp_walk (
   end
 
   // OUTPUTS
-  assign s_desc_ready      = take;
+  assign s_desc_ready      = next_ready;
   assign pair_valid        = valid_reg;
   assign pair_eye          = out_eye_reg;
   assign pair_band         = out_band_reg;
