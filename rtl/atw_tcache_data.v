@@ -238,6 +238,18 @@ module atw_tcache_data #(
   wire                    read_issue = s_head_valid && (pending == {TAG_BANKS{1'b0}})
       && (credit_reg != {CREDIT_W{1'b0}});
 
+  // Every bank's fill is looked up at once, so the completion test does not
+  // wait for the priority pick.
+  reg [TAG_BANKS-1:0] bank_complete;
+
+  integer bank_index;
+
+  always @(*) begin
+    for (bank_index = 0; bank_index < TAG_BANKS; bank_index = bank_index + 1) begin
+      bank_complete[bank_index] = complete_reg[s_head_fill_id[bank_index*FILL_ID_W+:FILL_ID_W]];
+    end
+  end
+
   always @(*) begin
     casez (pending)
       4'b???1: commit_bank = 2'd0;
@@ -246,7 +258,7 @@ module atw_tcache_data #(
       default: commit_bank = 2'd3;
     endcase
     commit_fill_id = s_head_fill_id[commit_bank*FILL_ID_W+:FILL_ID_W];
-    commit_issue = s_head_valid && (pending != {TAG_BANKS{1'b0}}) && complete_reg[commit_fill_id];
+    commit_issue = s_head_valid && (pending != {TAG_BANKS{1'b0}}) && bank_complete[commit_bank];
     done_next = done_reg;
     if (commit_issue) begin
       done_next[commit_bank] = 1'b1;

@@ -85,7 +85,6 @@ module atw_wr_axi #(
   localparam ROW_W = 5;
   localparam LOW_W = 32;
   localparam HIGH_W = (ADDR_W > LOW_W) ? ADDR_W - LOW_W : 1;
-  localparam PRODUCT_W = BAND_W + PITCH_W;
 
   localparam TILE_DEPTH = 2;
   localparam AW_DEPTH = 4;
@@ -160,7 +159,8 @@ module atw_wr_axi #(
   reg [SLOT_W-1:0] gen_slot_reg;
   reg [PITCH_W-1:0] gen_pitch_reg;
   reg [ADDR_W-1:0] gen_base_reg;
-  reg [PRODUCT_W-1:0] gen_product_reg;
+  reg [PITCH_W+2:0] gen_product_low_reg;  // pitch times the band's low three bits
+  reg [PITCH_W+2:0] gen_product_high_reg;  // pitch times the band's high three bits
   reg [11:0] gen_rows_left_reg;  // output lines from the tile's top
   reg [11:0] gen_columns_left_reg;  // output pixels from the tile's left
   reg [ROW_W-1:0] gen_row_reg;
@@ -220,14 +220,16 @@ module atw_wr_axi #(
       gen_columns_left_reg <= cfg_out_width - {1'b0, entry_x, 5'b0};
     end
 
-    // The band's row offset is multiplied from the registered band and pitch, in a cycle of
-    // its own between the tile queue read and the offset add.
+    // The band's row offset is multiplied from the registered band and pitch as two
+    // 3-bit partial products in a cycle of their own, and summed with the column offset.
     if (gen_state_reg == GEN_PRODUCT) begin
-      gen_product_reg <= {{PITCH_W{1'b0}}, gen_band_reg} * {{BAND_W{1'b0}}, gen_pitch_reg};
+      gen_product_low_reg  <= {3'b000, gen_pitch_reg} * {{PITCH_W{1'b0}}, gen_band_reg[2:0]};
+      gen_product_high_reg <= {3'b000, gen_pitch_reg} * {{PITCH_W{1'b0}}, gen_band_reg[5:3]};
     end
 
     if (gen_state_reg == GEN_OFFSET) begin
-      gen_offset_reg    <= {{(LOW_W - PRODUCT_W - 5) {1'b0}}, gen_product_reg, 5'b0}
+      gen_offset_reg    <= {{(LOW_W - PITCH_W - 8) {1'b0}}, gen_product_low_reg, 5'b0}
+          + {{(LOW_W - PITCH_W - 11) {1'b0}}, gen_product_high_reg, 8'b0}
           + {{(LOW_W - TILE_W - 7) {1'b0}}, gen_x_reg, 7'b0};
       gen_row_reg <= {ROW_W{1'b0}};
       gen_last_row_reg <= last_row_value;
