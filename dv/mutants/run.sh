@@ -53,8 +53,8 @@ for entry in "$root"/*; do
 done
 
 # MUTATION
-# The old text must be on its line. A line that moved with an edit above it is still found if
-# its text is unique in the file, and otherwise the row is gone.
+# The old text must be on its line. A line that moved with an edit above it is taken at the
+# nearest place where its text occurs, and without one the row is gone.
 if [ -n "$file" ]; then
   target=$dir/$file
   if [ ! -f "$target" ]; then
@@ -63,12 +63,16 @@ if [ -n "$file" ]; then
   current=$(sed -n "${line}p" "$target" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
   where=$line
   if [ "$current" != "$old" ]; then
-    matches=$(OLD_TEXT="$old" awk '{ text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text);
-      if (text == ENVIRON["OLD_TEXT"]) print NR }' "$target")
-    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
-      finish GONE "old text not found once in $file"
+    where=$(OLD_TEXT="$old" awk -v line="$line" '
+      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+      text == ENVIRON["OLD_TEXT"] {
+        distance = NR > line ? NR - line : line - NR
+        if (best == "" || distance < best) { best = distance; where = NR }
+      }
+      END { print where }' "$target")
+    if [ -z "$where" ]; then
+      finish GONE "old text no longer in $file"
     fi
-    where=$matches
   fi
   OLD_TEXT="$old" NEW_TEXT="$new" awk -v where="$where" '
     NR == where { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] }
