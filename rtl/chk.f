@@ -14,3 +14,4 @@ rtl/chk/atw_warp_chk.sv
 rtl/chk/atw_wr_chk.sv
 rtl/chk/atw_wr_retire_twins_chk.sv
 rtl/chk/atw_tcache_twins_chk.sv
+rtl/chk/atw_invariants_chk.sv
