@@ -24,7 +24,11 @@ The default build ships, and the performance targets apply to it.
 Ports
 -----
 
-All signals are synchronous to ``clk``.
+Every signal but the display timing inputs is synchronous to ``clk``.
+``display_vsync``, ``display_line`` and ``display_rst_n`` are synchronous to
+``display_clk``, which is unrelated to ``clk``. The engine sees a new display
+line one ``display_clk`` cycle and at most four ``clk`` cycles after the edge
+that carries it, as the specification's display timing crossing states.
 
 Clock, reset, display timing and done
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -34,9 +38,13 @@ signal                dir  width  meaning
 ====================  ===  =====  ==========================================
 clk                   in   1      clock
 rst_n                 in   1      synchronous reset, active low
-display_vsync         in   1      one-cycle pulse at frame start
+display_clk           in   1      display controller's pixel clock
+display_rst_n         in   1      reset of the display side, synchronous to
+                                  display_clk, active low
+display_vsync         in   1      one-cycle pulse at frame start, in
+                                  display_clk
 display_line          in   12     line being scanned, 0 in the vsync cycle,
-                                  blanking lines included
+                                  blanking lines included, in display_clk
 band_done_valid       out  1      one-cycle pulse per retired band
 band_done_band        out  6      band index within its frame
 band_done_status      out  4      bit 0 stale, 1 late, 2 read error,

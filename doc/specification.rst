@@ -16,11 +16,12 @@ it matches the RTL bit for bit.
 Clock and reset
 ---------------
 
-The block has one clock (``clk``, 425 MHz, 2,353 ps) and one synchronous,
-active-low reset (``rst_n``). Every port, display timing included, is
-synchronous to ``clk``, so the block contains no clock-domain crossing. The
-display controller that drives ``display_vsync`` and ``display_line`` must
-therefore run from ``clk`` or cross into it before the block.
+The engine runs from one clock (``clk``, 425 MHz, 2,353 ps) with one
+synchronous, active-low reset (``rst_n``), and its APB, pose stream and AXI
+ports are synchronous to it. The display timing inputs come from the display
+controller's own pixel clock (``display_clk``, with ``display_rst_n``) and
+enter the engine through one handshake crossing, described in `Display timing
+crossing`_. Every other unit sees only the crossing's outputs.
 
 ``rst_n`` resets the whole block, configuration sets included. No port accepts
 a transfer while ``rst_n`` is low: ``s_apb_pready`` and ``s_axis_pose_tready``
@@ -30,6 +31,146 @@ with the reset of the AXI interconnect and memory the block is connected to, or
 after an abort or soft reset has drained the engine (see `Abort and soft
 reset`_), because a reset in the middle of an AXI burst leaves the slave waiting
 for beats that never come.
+
+Display timing crossing
+-----------------------
+
+The display controller runs from its own pixel clock (``display_clk``), which
+is unrelated to ``clk``. At 90 Hz and 1,125 lines a line lasts 4,197.5 clk
+cycles, so the panel timing is not made of whole engine cycles. Sampling
+``display_line`` directly in ``clk`` could read a mix of two lines (511 to
+512 read as 1023 would start a band 36 lines early). We therefore bring
+``display_vsync`` and ``display_line`` into ``clk`` through one four-phase
+handshake in ``atw_display_sync``, and the rest of the block sees only its
+outputs ``line_vsync`` and ``line_number``.
+
+Ports
+~~~~~
+
+==================  ====  =============  ==========================================
+signal              dir   clock          meaning
+==================  ====  =============  ==========================================
+``display_clk``     in                   display controller's pixel clock
+``display_rst_n``   in    display_clk    synchronous, active low
+``display_vsync``   in    display_clk    one-cycle pulse at frame start
+``display_line``    in    display_clk    line being scanned, 0 in the vsync cycle
+``clk``             in                   engine clock
+``rst_n``           in    clk            synchronous, active low
+``line_vsync``      out   clk            one-cycle pulse, the frame start
+``line_number``     out   clk            newest line number delivered
+==================  ====  =============  ==========================================
+
+Operation
+~~~~~~~~~
+
+In the display domain every vsync and every change of ``display_line`` is a
+line event, and so is the first cycle after ``display_rst_n``. When the
+handshake is idle, an event loads ``{vsync, line}`` into a holding register
+and raises the request. The request crosses into ``clk`` through an
+``atw_sync`` chain. The engine side takes the holding register in the cycle it
+first sees the request, updates ``line_number``, pulses ``line_vsync`` in the
+same cycle when the event carried a vsync, and raises the acknowledge, which
+crosses back through a second ``atw_sync``. The request drops when the
+acknowledge is seen, the acknowledge drops when the request is seen low, and
+the next event may load the holding register only once the display side sees
+the acknowledge low. The holding register therefore never changes while the
+engine side can read it, and all its bits are read in one clk cycle (bundled
+data).
+
+``line_number`` holds its value between events and reads 0 after ``rst_n``
+until the first event arrives. The synchronizers are two flops by default
+(``SYNC_STAGES``), and ``atw_sync`` is the only place where a signal crosses,
+so that the implementation can swap in the library's synchronizer cell.
+
+Events behind a busy handshake
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line lasts thousands of clk cycles and a handshake about twenty, so in normal
+operation every line is delivered. If events still arrive while a handshake is
+in flight (unrealistic clocks, or a reset holding the handshake up), only the
+newest line is kept, but a vsync is never dropped. A pending vsync is sent
+with the next handshake, together with the newest line number, so in that case
+``line_number`` at the ``line_vsync`` pulse can be a line after 0.
+
+Latency
+~~~~~~~
+
+The new line is sampled on the first ``display_clk`` edge after the controller
+launches it. Each crossing takes more than ``SYNC_STAGES`` and at most
+``SYNC_STAGES + 2`` cycles of the receiving clock (the extra cycle beyond the
+chain length covers a first flop that resolves late). With two stages:
+
+========================================  =========================================
+case                                      launch edge to ``line_number`` update
+========================================  =========================================
+handshake idle (normal operation)         1 display_clk cycle, then over 2 and at
+                                          most 4 clk cycles
+behind a busy handshake                   at most 12 clk cycles plus 10 display_clk
+                                          cycles
+========================================  =========================================
+
+The second bound covers the rest of the handshake in flight (three crossings
+into ``clk``, two into ``display_clk``) and the display cycle in which the
+pending event starts. After ``rst_n`` alone the same bound runs from the end
+of the reset.
+
+Resets
+~~~~~~
+
+The two resets may be asserted alone, with the other domain running.
+
+- ``display_rst_n`` clears the request, any pending event and the line
+  history. The holding register keeps its contents, because the engine side
+  may still take a request that was up when the reset came. Such an event is
+  delivered once, or not at all. Pending events are lost, and no event is made
+  up, so the engine side sees no false vsync. The first cycle after the reset
+  is an event with the current line.
+- ``rst_n`` clears ``line_number``, ``line_vsync`` and the acknowledge. A
+  request still up is taken again after the reset, and a request already
+  dropped completes when the display side sees the acknowledge low. Every
+  event from the end of the reset on is delivered. The event taken just before
+  the reset can be delivered a second time, as the first event after it.
+
+A reset of one domain alone must last at least ``SYNC_STAGES + 3`` cycles (5
+with two stages) of the other domain's clock, so that the other side has seen
+the handshake drop before the reset ends. The checker asserts this.
+
+Constraints
+~~~~~~~~~~~
+
+We assume a 148.5 MHz pixel clock (6,734 ps), the 1080p rate, for timing.
+The crossing paths are bounded by ``set_max_delay`` in both directions rather
+than cut by ``set_clock_groups -asynchronous``. The timer gives a clock group
+exception priority over ``set_max_delay``, so with clock groups the holding
+register's path into ``clk`` would not be timed at all. The holding register
+must reach the engine side within one clk period, well before the request
+that follows it has passed the synchronizer. The synchronizer inputs get the
+same bound, one period of the receiving clock. Hold checks between the two
+clocks mean nothing and are removed.
+
+.. code-block:: tcl
+
+   # DISPLAY CLOCK
+   # 148.5 MHz pixel clock, unrelated to clk
+   set display_clock_period 6734
+   create_clock -name display_clk -period $display_clock_period [get_ports display_clk]
+
+   # CROSSINGS
+   # Data, request and acknowledge paths reach the other domain within one
+   # period of the receiving clock. This stands in for set_clock_groups
+   # -asynchronous, which would override these limits.
+   set_max_delay $clock_period -from [get_clocks display_clk] -to [get_clocks clk]
+   set_max_delay $display_clock_period -from [get_clocks clk] -to [get_clocks display_clk]
+   set_false_path -hold -from [get_clocks display_clk] -to [get_clocks clk]
+   set_false_path -hold -from [get_clocks clk] -to [get_clocks display_clk]
+
+   # DISPLAY PORTS
+   set display_inputs [get_ports {display_rst_n display_vsync display_line[*]}]
+   set_input_delay -clock display_clk -max [expr {0.30 * $display_clock_period}] $display_inputs
+   set_input_delay -clock display_clk -min $port_min_delay $display_inputs
+
+The display ports must also be taken out of the list of inputs that are
+timed against ``clk``.
 
 Units
 -----

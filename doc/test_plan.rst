@@ -568,3 +568,43 @@ Limits
 - The tests assume that ``SRC_PITCH``, ``OUT_PITCH``, the address words and
   ``STALE_LIMIT`` hold all 32 bits, because the document gives no narrower
   field.
+
+Display timing crossing
+-----------------------
+
+The unit testbench drives a display timing generator (lines of N display
+cycles, a vsync every M lines) on a clock unrelated to ``clk``, with a
+random start phase and edge jitter, and checks on the engine side that:
+
+- every ``line_number`` is a line the display side produced, in order, so no
+  value is a mix of two lines,
+- no line is skipped unless a newer one replaced it behind a busy handshake
+  or a reset,
+- every vsync gives exactly one ``line_vsync``, with ``line_number`` 0 where
+  lines are longer than a handshake,
+- the latency stays within the bounds above,
+- after each reset alone (several per run, at random points) there is no
+  false vsync and every later event is delivered within the bound.
+
+The bound checker asserts the handshake order in both domains, that the
+holding register does not change in the clk cycle before or after a capture
+(the limit that the ``set_max_delay`` above gives on silicon), and the minimum
+reset length.
+
+Results with seed 1 (clk 2,353 ps, latency in clk cycles from the sampling
+edge, ten resets of each domain alone in the ``locked`` run and six in the
+others):
+
+=======  ============  =============  =======  ==================  ===========
+run      display_clk   line x frame   events   idle latency        worst
+=======  ============  =============  =======  ==================  ===========
+slower   3,001 ps      24 x 1,125     6,750    1.98 to 3.03        12.0
+pixel    6,734 ps      16 x 1,125     5,622    1.99 to 3.02        11.3
+faster   1,201 ps      64 x 1,125     6,751    1.98 to 3.03        10.0
+locked   2,353 ps      32 x 600       3,599    3.00                12.0
+burst    1,009 ps      3 x 700        5,540    (lines replaced)    3.9
+=======  ============  =============  =======  ==================  ===========
+
+Values just under 2 come from the edge jitter of the testbench. The
+simulation has no metastability, so the idle latency stays below 3 clk
+cycles plus jitter.

@@ -3,6 +3,8 @@ rtl/atw_fifo.v
 rtl/atw_skid.v
 rtl/atw_ram_sp.v
 rtl/atw_ram_1r1w.v
+rtl/atw_sync.v
+rtl/atw_display_sync.v
 rtl/atw_regs_config.v
 rtl/atw_regs_check.v
 rtl/atw_regs.v

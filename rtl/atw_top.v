@@ -28,7 +28,9 @@ module atw_top #(
     input  wire [127:0] s_axis_pose_tdata,
     input  wire         s_axis_pose_tlast,
 
-    // Display timing
+    // Display timing, in the display clock domain
+    input wire        display_clk,
+    input wire        display_rst_n,
     input wire        display_vsync,
     input wire [11:0] display_line,
 
@@ -80,6 +82,10 @@ module atw_top #(
   localparam ADDR_W = AXI_ADDR_WIDTH;
   localparam FILL_ID_W = $clog2(MAX_READ_BURSTS);
   localparam BEAT_INDEX_W = 3;
+
+  // DISPLAY TIMING IN THE ENGINE CLOCK
+  wire                       line_vsync;
+  wire [               11:0] line_number;
 
   // ACTIVE CONFIGURATION
   wire [               11:0] cfg_out_width;
@@ -230,6 +236,18 @@ module atw_top #(
   wire                       retire_read_error;
   wire                       retire_write_error;
 
+  // DISPLAY CROSSING
+  atw_display_sync u_display_sync (
+      .display_clk  (display_clk),
+      .display_rst_n(display_rst_n),
+      .display_vsync(display_vsync),
+      .display_line (display_line),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .line_vsync   (line_vsync),
+      .line_number  (line_number)
+  );
+
   // REGISTERS
   atw_regs #(
       .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
@@ -246,7 +264,7 @@ module atw_top #(
       .s_apb_prdata        (s_apb_prdata),
       .s_apb_pready        (s_apb_pready),
       .s_apb_pslverr       (s_apb_pslverr),
-      .display_vsync       (display_vsync),
+      .display_vsync       (line_vsync),
       .cfg_out_width       (cfg_out_width),
       .cfg_out_height      (cfg_out_height),
       .cfg_active_start    (cfg_active_start),
@@ -296,8 +314,8 @@ module atw_top #(
       .s_axis_pose_tready  (s_axis_pose_tready),
       .s_axis_pose_tdata   (s_axis_pose_tdata),
       .s_axis_pose_tlast   (s_axis_pose_tlast),
-      .display_vsync       (display_vsync),
-      .display_line        (display_line),
+      .display_vsync       (line_vsync),
+      .display_line        (line_number),
       .cfg_out_width       (cfg_out_width),
       .cfg_out_height      (cfg_out_height),
       .cfg_active_start    (cfg_active_start),

@@ -12,3 +12,4 @@ rtl/chk/atw_setup_math_chk.sv
 rtl/chk/atw_tcache_chk.sv
 rtl/chk/atw_warp_chk.sv
 rtl/chk/atw_wr_chk.sv
+rtl/chk/atw_display_sync_chk.sv
