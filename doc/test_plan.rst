@@ -588,7 +588,7 @@ random start phase and edge jitter, and checks on the engine side that:
 
 The bound checker asserts the handshake order in both domains, that the
 holding register does not change in the clk cycle before or after a capture
-(the limit that the ``set_max_delay`` above gives on silicon), and the minimum
+(the limit that the crossing's ``set_max_delay`` gives on silicon), and the minimum
 reset length.
 
 Results with seed 1 (clk 2,353 ps, latency in clk cycles from the sampling
