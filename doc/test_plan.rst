@@ -27,6 +27,37 @@ Each test builds a scene in C++ from its seed:
 - The display timing is scaled down where the test allows, with fewer cycles
   per line and only a few blanking lines, while a band keeps more time than it
   needs (frame_late alone takes that margin away).
+- The display timing generator runs on ``display_clk``, 6,734 ps unless the
+  test or ``+display_period`` sets another period, with a start phase from the
+  seed or ``+display_phase``. Tests give the line length in ``clk`` cycles and
+  the generator rounds it to whole display cycles, so a line lasts the same
+  time under any display clock. ``rst_n`` and ``display_rst_n`` are asserted
+  together at the start, and a test can drive each alone.
+
+Display events at the engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine sees ``display_vsync`` and ``display_line`` only through the
+crossing. The specification's latency for an idle handshake is one
+``display_clk`` cycle from the launch edge to the sampling edge, then more than
+2 and at most 4 ``clk`` cycles. The testbench turns this into a window for each
+display event: from the first ``clk`` edge more than 2 cycles after the
+sampling edge to the last edge at most 4 cycles after it. The window is two or
+three cycles wide, and the engine takes the event in one of its cycles.
+
+- A band must not read records before the first cycle of its start line's
+  window.
+- A band done is late if the engine holds a line at or past the deadline line,
+  or a later vsync. In the done cycle the testbench knows the newest event the
+  engine must hold and the newest it may hold. Where the two give different
+  late flags, either is accepted. Elsewhere the flag is exact.
+- A test that waits for a vsync before it acts waits until the last cycle of
+  the vsync's window has passed.
+
+Tests that need the exact cycle of an event lock the display clock to ``clk``
+(2,353 ps, edges on the ``clk`` edges). Every event then takes the same time
+through the crossing, and its window is the fourth and fifth cycle after the
+launch cycle.
 
 The block is programmed through APB with the register header only. Every
 configuration register is written, read back and compared, then ``COMMIT`` is
@@ -59,8 +90,9 @@ Every band done is checked as it arrives:
   before it retired.
 - The status bits match the scenario: stale from the age of the latched pose
   against ``STALE_LIMIT`` (left out only when the limit falls inside the latch
-  window), late from ``display_line`` and the vsync count in the done cycle,
-  read error from the model, write error from the write responses of the band.
+  window), late from the engine's line and vsync count in the done cycle (see
+  above), read error from the model, write error from the write responses of
+  the band.
 
 Every AXI transfer is checked as it happens:
 
@@ -242,10 +274,12 @@ What the ports show
   differ in their intrinsics and, except where a test needs shared buffers,
   in their addresses.
 - The latch cycle itself is internal. For a band whose start line is reached
-  while atw_setup is empty, the start rule fixes it: it is the first cycle of
-  the start line (the cycle after vsync for start line 0). In these tests the
-  band's first plane-record read follows that cycle by 6 or 7 cycles, and we
-  use the read as the start of a band wherever the latch cannot be fixed.
+  while atw_setup is empty, the start rule fixes it: it is the cycle in which
+  the crossing delivers the start line (the cycle after the vsync's for start
+  line 0), one cycle of the line's window. In these tests the band's first
+  plane-record read follows the first cycle of the window by 6 or 7 cycles,
+  and we use the read as the start of a band wherever the latch cannot be
+  fixed.
 - The due set and its copy into the active set are internal. We see them
   through ``STATUS.SET_DUE``, ``COMMIT_STATUS`` and the first plane-record
   read of the new frame.
@@ -274,11 +308,13 @@ pose_framing              one-beat and three-beat packets after a good    Pose s
                           (``POSES_DROPPED``, ``POSE_ERROR``), the band
                           uses the last good pose, the next good packet
                           is taken, ``LAST_TIMESTAMP`` after every latch
-pose_in_latch_cycle       last beat of a new pose accepted 3 cycles       Band scheduling and the late latch;
-                          before to 3 cycles after band 0's latch cycle,  interface, Meeting requests
-                          one frame per offset; the band uses the new
-                          pose only when it was accepted before the
-                          latch cycle, and band 1 always uses it
+pose_in_latch_cycle       display clock locked to ``clk``; last beat of   Band scheduling and the late latch;
+                          a new pose accepted from 3 cycles before band   interface, Meeting requests
+                          0's window to 3 cycles after it, one frame per
+                          offset; there is one latch cycle, inside the
+                          window and the same in every frame, the band
+                          uses the new pose only when it was accepted
+                          before it, and band 1 always uses it
 pose_freshness            a pose accepted 300 cycles before each band's   Band scheduling and the late latch
                           setup, behind an older one; every band must
                           use it
@@ -290,8 +326,9 @@ stale_limit               no pose since reset (identity, stale), ages of  Pose s
                           500, 1900 and 2100 cycles and a frame against
                           a limit of 2000; ``BANDS_STALE`` and ``STALE``
 band_lead_32              ``ACTIVE_START`` 100, ``BAND_LEAD`` 32: no      Band scheduling and the late latch;
-                          band reads records before line ``68 + 32 b``,   Write path and retirement
-                          each starts within 64 cycles of it, left eye
+                          band reads records before the window of line    Write path and retirement
+                          ``68 + 32 b``, each starts within 64 cycles of
+                          the window's last cycle, left eye
                           records and output tiles before the right
                           eye's
 timing_1080p              1125 lines, ``ACTIVE_START`` 41, ``BAND_LEAD``  Band scheduling and the late latch
@@ -310,10 +347,16 @@ commit_status_newest      ``COMMIT_STATUS`` after a valid commit and a    interf
 commit_shadow_any_time    shadow writes while a band runs and no commit;  Configuration and commit
                           two commits before one vsync, the second
                           applies
-commit_in_vsync_cycle     ``COMMIT`` completing in the vsync cycle        Configuration and commit; interface,
-                          applies one vsync later, completing the cycle   Meeting requests
-                          before applies at that vsync
-rearm_64                  five back-to-back frames with changes of        Configuration and commit
+commit_in_vsync_cycle     display clock locked to ``clk``; a pose         Configuration and commit; interface,
+                          accepted in the first cycle of band 1's window  Meeting requests
+                          in frame 1 shows which window cycle the
+                          crossing takes; ``COMMIT`` completing in the
+                          vsync cycle so found applies one vsync later,
+                          completing the cycle before applies at that
+                          vsync
+rearm_64                  display clock locked to ``clk``, so vsync and   Configuration and commit
+                          lines cross in the same time; five
+                          back-to-back frames with changes of
                           resolution, intrinsics and buffer addresses;
                           every band of every frame retires and matches
                           its frame's set, no drop; re-arm time after
@@ -341,11 +384,13 @@ Results
 measure                                result
 =====================================  =========================================
 pose switch in the latch-cycle sweep   exactly at the latch cycle (accepted one
-                                       cycle before it is used, in it is not)
+                                       cycle before it is used, in it is not),
+                                       which is the first cycle of the window
 pose accepted 300 cycles before setup  used by every band (target met)
 re-arm after a committed change        2 cycles (limit 64), for each of the
                                        three changes
-first record read after the latch      6 or 7 cycles
+first record read after the start      6 or 7 cycles after the first cycle of
+line                                   the window
 band 0 under 1080p timing              done at line 28 against a deadline at
                                        line 41
 =====================================  =========================================
@@ -608,3 +653,62 @@ burst    1,009 ps      3 x 700        5,540    (lines replaced)    3.9
 Values just under 2 come from the edge jitter of the testbench. The
 simulation has no metastability, so the idle latency stays below 3 clk
 cycles plus jitter.
+
+Display crossing at the top level
+---------------------------------
+
+These tests run the whole block with ``display_clk`` unrelated to ``clk`` and
+check the crossing through what the engine does with the lines it receives.
+Every band is checked against the model as in the scene tests above, and each
+band's first plane-record read must fall between the first cycle of its start
+line's window and 64 cycles after the last.
+
+==========================  ====================================================  ==========================
+test                        coverage                                              specification section
+==========================  ====================================================  ==========================
+display_unrelated_clocks    128x128 output (four bands), two frames with a        Display timing crossing
+                            6,734 ps display clock, then two with 1,901 ps
+                            (slower and faster than ``clk``), switched once
+                            frame 2's last band is done, with start phases
+                            from the seed;
+                            seeds 1 and 2
+display_reset_alone         ``display_rst_n`` alone for 20 display cycles         Display timing crossing,
+                            around the launch of band 2's start line: band 2      Resets; Clock and reset
+                            starts after the reset and within the bound behind
+                            a busy handshake (12 ``clk`` plus 10 display
+                            cycles) plus 64 cycles, no band is dropped or
+                            started again, and the next vsync arms frame 2;
+                            then ``rst_n`` alone half a frame before a vsync
+                            with the lines running, a new commit, and the
+                            first vsync after the reset arms a frame whose
+                            bands all retire; seeds 1 and 2
+display_line_511_512        ``ACTIVE_START`` 36, ``BAND_LEAD`` 32, 32x576         Display timing crossing
+                            output (18 bands): band 16 must not read records
+                            before the window of line 516, so a line number
+                            read as a mix of 511 and 512 would fail it
+==========================  ====================================================  ==========================
+
+The tests that waited for a fixed cycle of the display timing now take the
+engine's view from the windows above. Those that need one exact cycle
+(``pose_in_latch_cycle``, ``commit_in_vsync_cycle`` and ``rearm_64``) run with
+the display clock locked to ``clk``. Every other top-level test runs with the
+6,734 ps display clock.
+
+Results with seeds 1 and 2, as cycles from the first cycle of the start line's
+window to the band's first plane-record read (the window was two cycles wide
+in every case):
+
+==========================================  ===============================
+measure                                     result
+==========================================  ===============================
+display_unrelated_clocks, 32 band starts    6 to 8 cycles
+display_line_511_512, 18 band starts        6 to 9 cycles (band 16 read
+                                            its first record 600 cycles
+                                            after line 512 arrived)
+band 2 after ``display_rst_n``              34 and 35 cycles (12 and 13
+                                            cycles after the reset ended)
+first frame after ``rst_n`` alone           6 to 12 cycles
+locked clocks, crossing latency             the first cycle of the window,
+                                            in ``pose_in_latch_cycle`` and
+                                            ``commit_in_vsync_cycle``
+==========================================  ===============================

@@ -73,10 +73,20 @@ Harness::Harness(int argc, char** argv, const HarnessOptions& options)
   options_.reset_cycles = unsigned(plusarg_int("reset_cycles", options_.reset_cycles));
   options_.max_cycles = uint64_t(plusarg_int("max_cycles", (long long)options_.max_cycles));
 
+  // Display clock from plusargs, with a phase that follows the seed unless given
+  uint64_t display_period = uint64_t(plusarg_int("display_period", kDisplayClockPeriod));
+  uint64_t display_phase = uint64_t(
+      plusarg_int("display_phase", (long long)((options.seed * 2654435761ull) % display_period)));
+  display.set_clocks(kClockPeriod, display_period, display_phase, 0);
+  display.configure({});
+
   apb.set_step([this] { step(); });
   top_->clk = 0;
   top_->rst_n = 0;
+  top_->display_clk = 0;
+  top_->display_rst_n = 0;
   drive();
+  drive_display();
   top_->eval();
 }
 
@@ -85,6 +95,14 @@ Harness::~Harness() {
 }
 
 // CLOCK AND RESET
+
+void Harness::power_on_reset() {
+  set_reset(true);
+  set_display_reset(true);
+  step(options_.reset_cycles);
+  set_reset(false);
+  set_display_reset(false);
+}
 
 void Harness::reset(unsigned cycles) {
   if (cycles == 0) cycles = options_.reset_cycles;
@@ -100,23 +118,54 @@ void Harness::set_reset(bool asserted) {
   drive();
 }
 
+void Harness::set_display_reset(bool asserted) {
+  display_reset_asserted_ = asserted;
+  top_->display_rst_n = !asserted;
+}
+
+void Harness::set_display_clock(uint64_t period, uint64_t phase) {
+  display.set_clocks(kClockPeriod, period, phase, time());
+}
+
+// Display edges before the next clk edge run on their own. One that meets the clk edge rises in
+// the same evaluation, so flops of both domains sample the values from before it.
+void Harness::display_edge(uint64_t time) {
+  top_->display_clk = 0;
+  top_->eval();
+  check_errors();
+  context_->time(time);
+  display.edge(time);
+  top_->display_clk = 1;
+  top_->eval();
+  drive_display();
+  check_errors();
+}
+
 void Harness::step(unsigned cycles) {
   for (unsigned i = 0; i < cycles; ++i) {
+    const uint64_t edge = (cycle_ + 1) * kClockPeriod;
+    while (display.next_edge() < edge) display_edge(display.next_edge());
+    const bool both = display.next_edge() == edge;
+
     top_->clk = 0;
+    top_->display_clk = 0;
     top_->eval();
-    context_->timeInc(1);
     check_errors();
 
     sample();
     for (auto& monitor : monitors_) monitor();
 
+    context_->time(edge);
+    if (both) display.edge(edge);
     top_->clk = 1;
+    top_->display_clk = both;
     top_->eval();
-    context_->timeInc(1);
     ++cycle_;
+    display.set_time(edge);
     if (reset_asserted_) ++reset_age_;
 
     drive();
+    if (both) drive_display();
     check_errors();
     if (cycle_ > options_.max_cycles) {
       char text[64];
@@ -146,11 +195,6 @@ void Harness::wait_for(const std::function<bool()>& done, uint64_t limit,
 void Harness::sample() {
   Vatw_top& t = *top_;
   uint64_t now = cycle_;
-
-  // The pins of this cycle were driven from the display state before it advances
-  unsigned line = display.line();
-  uint64_t vsyncs = display.frames() + (display.vsync() ? 1 : 0);
-  display.sample(now);
 
   if (reset_asserted_) {
     memory.reset();
@@ -199,19 +243,17 @@ void Harness::sample() {
   axi.bready = t.m_axi_bready;
   memory.sample(now, axi);
 
-  if (t.band_done_valid)
-    bands_.push_back({now, t.band_done_band, t.band_done_status, line, vsyncs});
+  if (t.band_done_valid) {
+    const EngineView settled = display.settled_view(now);
+    const EngineView newest = display.newest_view(now);
+    bands_.push_back({now, t.band_done_band, t.band_done_status, settled.line, settled.vsyncs,
+                      newest.line, newest.vsyncs});
+  }
 }
 
 void Harness::drive() {
   Vatw_top& t = *top_;
   uint64_t now = cycle_;
-
-  bool vsync = false;
-  uint32_t line = 0;
-  display.drive(now, vsync, line);
-  t.display_vsync = vsync;
-  t.display_line = line;
 
   ApbMasterPins apb_pins;
   AxiSlavePins axi;
@@ -246,6 +288,11 @@ void Harness::drive() {
   t.m_axi_bvalid = axi.bvalid;
   t.m_axi_bid = axi.bid & id_mask;
   t.m_axi_bresp = axi.bresp;
+}
+
+void Harness::drive_display() {
+  top_->display_vsync = display.vsync();
+  top_->display_line = display.line() & 0xfff;
 }
 
 bool Harness::irq() const { return top_->irq; }

@@ -41,17 +41,26 @@ constexpr unsigned kMaxReadBursts = ATW_MAX_READ_BURSTS;
 constexpr unsigned kTcacheKb = ATW_TCACHE_KB;
 constexpr unsigned kAxiIdWidth = ceil_log2(kMaxReadBursts) + 1;
 
+// CLOCKS
+constexpr uint64_t kClockPeriod = 2353;         // ps
+constexpr uint64_t kDisplayClockPeriod = 6734;  // ps, 148.5 MHz pixel clock
+
 class TestFailure : public std::runtime_error {
  public:
   explicit TestFailure(const std::string& reason) : std::runtime_error(reason) {}
 };
 
+// The engine's copy of the display line trails the pins by the crossing latency, so a done
+// cycle has a line and vsync count the engine must have seen, and the newest it may have seen.
 struct BandDone {
   uint64_t cycle;
   unsigned band;
-  unsigned status;  // bit 0 stale, 1 late, 2 read error, 3 write error
-  unsigned line;    // display_line in the done cycle
-  uint64_t vsyncs;  // vsync pulses up to and including the done cycle
+  unsigned status;       // bit 0 stale, 1 late, 2 read error, 3 write error
+  unsigned line;         // engine's line in the done cycle, settled view
+  uint64_t vsyncs;       // vsyncs the engine has taken, settled view
+  unsigned line_next;    // newest view
+  uint64_t vsyncs_next;  // newest view
+  bool settled() const { return line == line_next && vsyncs == vsyncs_next; }
 };
 
 enum BandStatus : unsigned {
@@ -77,9 +86,17 @@ class Harness {
   Harness& operator=(const Harness&) = delete;
 
   // CLOCK AND RESET
+  void power_on_reset();  // rst_n and display_rst_n together
   void reset(unsigned cycles = 0);
   void set_reset(bool asserted);
   bool in_reset() const { return reset_asserted_; }
+  void set_display_reset(bool asserted);
+  bool in_display_reset() const { return display_reset_asserted_; }
+  // New display clock from the next edge on the phase grid. Line lengths are converted when
+  // the display is next configured, so this comes first.
+  void set_display_clock(uint64_t period, uint64_t phase);
+  void lock_display_clock() { set_display_clock(kClockPeriod, 0); }
+  uint64_t time() const { return cycle_ * kClockPeriod; }
   void step(unsigned cycles = 1);
   bool run_until(const std::function<bool()>& done, uint64_t limit);
   void wait_for(const std::function<bool()>& done, uint64_t limit, const std::string& what);
@@ -114,6 +131,8 @@ class Harness {
  private:
   void sample();
   void drive();
+  void drive_display();
+  void display_edge(uint64_t time);
   void check_errors();
 
   HarnessOptions options_;
@@ -121,6 +140,7 @@ class Harness {
   std::unique_ptr<Vatw_top> top_;
   uint64_t cycle_ = 0;
   bool reset_asserted_ = false;
+  bool display_reset_asserted_ = false;
   unsigned reset_age_ = 0;
   std::vector<BandDone> bands_;
   std::vector<std::function<void()>> monitors_;

@@ -328,7 +328,8 @@ void FrameWatch::observe_burst(const AxiBurstRecord& burst) {
     }
 
     start.cycle = burst.cycle;
-    start.epoch = harness_.display.vsync_cycles().size();
+    // A band starts only after the engine has taken its frame's vsync
+    start.epoch = harness_.display.newest_view(burst.cycle).vsyncs;
     starts_.push_back(start);
     open_.push_back(starts_.size() - 1);
 
@@ -447,10 +448,12 @@ void FrameWatch::retire(const BandDone& done) {
   record.pose = match[0] < 0 ? identity : candidates_[size_t(match[0])].pose;
   const atw::Config& config = configs_[record.config].config;
 
-  // Late: done at or past the deadline line of the band's own frame, or in a later frame
-  bool late = atw::band_late(atw::band_deadline_line(config, start.band), start.epoch, done.line,
-                             done.vsyncs);
-  if (bool(done.status & BAND_LATE) != late)
+  // Late: done at or past the deadline line of the band's own frame, or in a later frame. Within
+  // the crossing latency of that line either flag is right.
+  const unsigned deadline = atw::band_deadline_line(config, start.band);
+  bool late = atw::band_late(deadline, start.epoch, done.line, done.vsyncs);
+  bool late_next = atw::band_late(deadline, start.epoch, done.line_next, done.vsyncs_next);
+  if (late == late_next && bool(done.status & BAND_LATE) != late)
     harness_.fail(name + ": late flag " + std::to_string((done.status & BAND_LATE) != 0) +
                   ", expected " + std::to_string(late) + " (deadline line " +
                   std::to_string(atw::band_deadline_line(config, start.band)) + ", done at line " +
@@ -465,10 +468,9 @@ void FrameWatch::retire(const BandDone& done) {
     record.stale_expected = true;
   } else if (record.candidate >= 0) {
     uint64_t at = accepted(unsigned(record.candidate));
-    uint64_t frame_vsync = start.epoch ? vsync_cycle(start.epoch) : 0;
+    unsigned line = atw::band_start_line(config, start.band);
     uint64_t earliest =
-        std::max(frame_vsync + 1, frame_vsync + uint64_t(atw::band_start_line(config, start.band)) *
-                                                    cycles_per_line_);
+        start.epoch ? harness_.display.engine_window(start.epoch, line).first + (line ? 0 : 1) : 0;
     uint64_t youngest = std::max(earliest, at + 1) - at;
     uint64_t oldest = start.cycle - at;
     uint64_t limit = config.stale_limit;

@@ -432,14 +432,19 @@ void RecoveryBench::check_band(const BandDone& done) {
 
   atw::BandResult model = render(pose, band);
   unsigned expected = latched ? 0 : BAND_STALE;
-  if (done.vsyncs > 1 || done.line >= atw::band_deadline_line(config_, band)) expected |= BAND_LATE;
+  const unsigned deadline = atw::band_deadline_line(config_, band);
+  const bool late = done.vsyncs > 1 || done.line >= deadline;
+  if (late) expected |= BAND_LATE;
+  // Within the crossing latency of the deadline either flag is right
+  const bool late_next = done.vsyncs_next > 1 || done.line_next >= deadline;
+  const unsigned unknown = late != late_next ? BAND_LATE : 0u;
   if (model.read_error) expected |= BAND_READ_ERROR;
   for (unsigned e = 0; e < 2; ++e)
     for (unsigned tx = 0; tx < tiles(); ++tx)
       for (const atw::WriteBurst& burst : atw::tile_write_bursts(config_, e, band, tx, kAxiDataWidth))
         if (harness_.memory.response(burst.address, burst.bytes, true) != AXI_OKAY)
           expected |= BAND_WRITE_ERROR;
-  if (done.status != expected)
+  if ((done.status & ~unknown) != (expected & ~unknown))
     harness_.fail(name + ": band_done_status " + hex32(done.status) + ", expected " +
                   hex32(expected) + " (bits stale, late, read error, write error)");
 

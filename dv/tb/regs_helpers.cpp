@@ -314,9 +314,15 @@ void RegsRig::start_display(unsigned cycles_per_line, unsigned total_lines,
   harness_.display.set_running(true);
 }
 
+// Returns in the cycle after the last one in which the crossing may deliver the vsync
 void RegsRig::wait_vsync(uint64_t count, uint64_t limit) {
-  harness_.wait_for([&] { return harness_.display.frames() >= count; }, limit,
-                    "vsync " + std::to_string(count));
+  const DisplayTiming& display = harness_.display;
+  harness_.wait_for(
+      [&] {
+        return display.frames() >= count &&
+               harness_.cycle() > display.engine_window(count, 0).last;
+      },
+      limit, "vsync " + std::to_string(count));
 }
 
 Pose RegsRig::pose(unsigned index) const {

@@ -112,7 +112,7 @@ class RegsRig {
   // Lines of the given length, the first vsync after the given number of cycles
   void start_display(unsigned cycles_per_line, unsigned total_lines, uint64_t cycles_to_vsync);
   uint64_t vsyncs() const { return harness_.display.frames(); }
-  void wait_vsync(uint64_t count, uint64_t limit);  // until count vsyncs have been seen
+  void wait_vsync(uint64_t count, uint64_t limit);  // until the engine has taken count vsyncs
 
   // POSES
   Pose pose(unsigned index) const;

@@ -329,12 +329,20 @@ void Scene::run(const std::vector<Pose>& poses, unsigned band_count, uint64_t li
 }
 
 uint64_t Scene::band_eligible_cycle(unsigned index) const {
-  const auto& vsyncs = harness_.display.vsync_cycles();
-  unsigned frame = index / bands();
+  const DisplayTiming& display = harness_.display;
+  uint64_t frame = frame_base_ + index / bands();
   unsigned band = index % bands();
-  if (frame >= vsyncs.size()) return harness_.cycle();
+  if (frame >= display.frames()) return harness_.cycle();
+
+  // First cycle in which the engine may have seen the start line
   unsigned line = atw::band_start_line(config_, band);
-  return std::max(vsyncs[frame] + 1, vsyncs[frame] + uint64_t(line) * settings_.cycles_per_line);
+  return display.engine_window(frame + 1, line).first + (line ? 0 : 1);
+}
+
+void Scene::align_next_frame() {
+  harness_.check(checked_ % bands() == 0 && starts_.size() == checked_,
+                 "scene: frame alignment with a frame in progress");
+  frame_base_ = harness_.display.frames() - checked_ / bands();
 }
 
 // AXI OBSERVERS
@@ -490,9 +498,13 @@ void Scene::check_band(const BandDone& done) {
     if (youngest > limit + 2) expected |= BAND_STALE;
     else if (oldest + 2 > limit) unknown |= BAND_STALE;
   }
-  const uint64_t epoch = index / bands() + 1;
+  const uint64_t epoch = frame_base_ + index / bands() + 1;
   const unsigned deadline = atw::band_deadline_line(config_, band);
-  if (done.vsyncs > epoch || (done.vsyncs == epoch && done.line >= deadline)) expected |= BAND_LATE;
+  auto late = [&](unsigned line, uint64_t vsyncs) {
+    return vsyncs > epoch || (vsyncs == epoch && line >= deadline);
+  };
+  if (late(done.line, done.vsyncs)) expected |= BAND_LATE;
+  if (late(done.line, done.vsyncs) != late(done.line_next, done.vsyncs_next)) unknown |= BAND_LATE;
 
   atw::BandResult model = render(pose, band);
   if (model.read_error) expected |= BAND_READ_ERROR;

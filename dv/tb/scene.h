@@ -93,6 +93,9 @@ class Scene {
            bool send_first = true);
   void send_pose(const Pose& pose);
   void disable_after_start(unsigned band_count) { disable_after_ = band_count; }
+  // After rst_n with the engine idle between frames, the next band is band 0 of the frame
+  // that the next vsync starts
+  void align_next_frame();
 
   // Checks after the run: quiet engine, counters and logs
   void finish(unsigned quiet_cycles = 2000);
@@ -141,6 +144,7 @@ class Scene {
   std::vector<PoseEntry> poses_;
   std::vector<Pose> schedule_;
   size_t next_pose_ = 0;
+  uint64_t frame_base_ = 0;  // display frame of the first band done, counting from 0
   unsigned disable_after_ = 0;
   bool disabled_ = false;
 

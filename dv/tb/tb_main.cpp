@@ -68,7 +68,7 @@ int main(int argc, char** argv) {
   std::string reason;
   try {
     Harness harness(int(simulator_args.size()), simulator_args.data(), options);
-    harness.reset();
+    harness.power_on_reset();
     function(harness);
     harness.finish();
   } catch (const TestFailure& failure) {

@@ -257,7 +257,10 @@ ATW_TEST(commit_shadow_any_time, harness) {
 // COMMIT AGAINST VSYNC
 // The COMMIT access is placed from its measured wait states so it completes in the vsync
 // cycle (B, applies one frame later) or in the cycle before it (C, applies at that vsync).
+// The vsync cycle is the one in which the crossing delivers the vsync. The display clock is
+// locked to clk, so every event crosses in the same time, which a pose probe in frame 1 finds.
 ATW_TEST(commit_in_vsync_cycle, harness) {
+  harness.lock_display_clock();
   light_backpressure(harness.memory, harness.options().seed);
   FrameWatch watch(harness);
   atw::Config config_a = watch.make_config(commit_layout());
@@ -272,8 +275,25 @@ ATW_TEST(commit_in_vsync_cycle, harness) {
   const uint64_t frame_cycles = uint64_t(lines) * kLineCycles;
   watch.send_pose(step_pose(6, 0xa00), 0);
 
+  // Latency probe: a pose accepted in the first cycle of band 1's window is latched only if
+  // the engine takes the start line in the second
+  const DisplayTiming& display = harness.display;
+  const EngineWindow band_1 = display.engine_window(
+      display.next_line_time(0) + atw::band_start_line(config_a, 1) * display.line_period());
+  harness.check(band_1.last == band_1.first + 1, "scenario: crossing window not two cycles wide");
+  const unsigned probe = watch.send_pose(step_pose(8, 0xa01), band_1.first - 1);
+  auto vsync_cycle = [&](unsigned extra) {
+    return display.engine_window(display.next_line_time(0)).first + extra;
+  };
+
   // Calibration in frame 1: reads complete at once, a valid commit of A takes w wait states
   wait_retired(harness, watch, 2, 2 * frame_cycles);
+  harness.check(watch.accepted(probe) == band_1.first,
+                "scenario: probe pose accepted at " + std::to_string(watch.accepted(probe)) +
+                    ", wanted " + std::to_string(band_1.first));
+  const unsigned extra = watch.retired()[1].candidate == int(probe) ? 1 : 0;
+  std::printf("crossing: engine takes an event %u cycle(s) after the start of its window\n",
+              extra);
   harness.check(wait_states(harness, false, ATW_REG_ID, 0) == 0, "ID read took wait states");
   unsigned waits = wait_states(harness, true, ATW_REG_COMMIT, ATW_COMMIT_GO_MASK);
   unsigned again = wait_states(harness, true, ATW_REG_COMMIT, ATW_COMMIT_GO_MASK);
@@ -283,7 +303,7 @@ ATW_TEST(commit_in_vsync_cycle, harness) {
   // Frame 2: B completes in the vsync 3 cycle
   wait_retired(harness, watch, 4, 2 * frame_cycles);
   watch.write_shadow(config_b);
-  const uint64_t vsync_3 = watch.next_vsync();
+  const uint64_t vsync_3 = vsync_cycle(extra);
   wait_until(harness, vsync_3 - 2 - waits);
   ApbResult result;
   wait_states(harness, true, ATW_REG_COMMIT, ATW_COMMIT_GO_MASK, &result);
@@ -298,7 +318,7 @@ ATW_TEST(commit_in_vsync_cycle, harness) {
   // Frame 4: C completes in the cycle before vsync 5
   wait_retired(harness, watch, 8, 3 * frame_cycles);
   watch.write_shadow(config_c);
-  const uint64_t vsync_5 = watch.next_vsync();
+  const uint64_t vsync_5 = vsync_cycle(extra);
   wait_until(harness, vsync_5 - 3 - waits);
   wait_states(harness, true, ATW_REG_COMMIT, ATW_COMMIT_GO_MASK, &result);
   harness.check(result.cycle + 1 == vsync_5, "scenario: COMMIT of C completed at " +
@@ -317,7 +337,10 @@ ATW_TEST(commit_in_vsync_cycle, harness) {
 // RE-ARM AFTER A CHANGE
 // Band 0 may start at line 0, so its first record read follows vsync by the re-arm time plus
 // the issue latency, which band 1 of the same frame shows (its start line fixes its latch).
+// With the display clock locked to clk, vsync and line take the same time through the
+// crossing, which cancels out.
 ATW_TEST(rearm_64, harness) {
+  harness.lock_display_clock();
   light_backpressure(harness.memory, harness.options().seed);
   FrameWatch watch(harness);
   LayoutSettings layout = commit_layout();
@@ -424,7 +447,8 @@ OverrunScene start_overrun(Harness& harness, FrameWatch& watch) {
   harness.wait_for([&] { return watch.starts().size() >= 1; }, 30000, "band 0");
   watch.write_shadow(scene.config_b);
   watch.commit();
-  scene.vsync_2 = watch.next_vsync();
+  // Last cycle in which the crossing may deliver vsync 2
+  scene.vsync_2 = harness.display.engine_window(harness.display.next_line_time(0)).last;
   harness.apb.write(ATW_REG_IRQ_RAW, ATW_IRQ_ALL);
   wait_until(harness, scene.vsync_2 + 1);
   harness.check(watch.starts().size() == 2 && watch.in_flight() == 1 && watch.retired().size() == 1,
@@ -553,8 +577,9 @@ ATW_TEST(enable_after_abort, harness) {
   harness.check(!(status & ATW_STATUS_ABORT_DONE_MASK), "ABORT_DONE still set after ENABLE");
   const size_t dones = harness.bands().size();
 
-  // No band of frame 1 may start once ENABLE is back
-  const uint64_t vsync_2 = watch.next_vsync();
+  // No band of frame 1 may start once ENABLE is back, up to the first cycle in which the
+  // crossing may deliver vsync 2
+  const uint64_t vsync_2 = harness.display.engine_window(harness.display.next_line_time(0)).first;
   wait_until(harness, vsync_2);
   harness.check(watch.starts().size() == 2, "a band started in the aborted frame");
   harness.check(harness.bands().size() == dones, "the aborted band reported done");

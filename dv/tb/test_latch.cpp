@@ -25,11 +25,24 @@ unsigned total_lines(const atw::Config& config) {
   return config.active_start + config.out_height + 4;
 }
 
-// Cycle in which band b of the frame that began at the vsync may start
-uint64_t start_cycle(const FrameWatch& watch, uint64_t vsync, const atw::Config& config,
+// Cycles in which the engine may take the start line of band b, in the frame whose vsync is
+// launched at the given time
+EngineWindow start_window(const Harness& harness, uint64_t vsync_time, const atw::Config& config,
+                          unsigned band) {
+  unsigned line = atw::band_start_line(config, band);
+  EngineWindow window =
+      harness.display.engine_window(vsync_time + line * harness.display.line_period());
+  if (!line) {
+    ++window.first;
+    ++window.last;
+  }
+  return window;
+}
+
+// First cycle in which band b may start
+uint64_t start_cycle(const Harness& harness, uint64_t vsync_time, const atw::Config& config,
                      unsigned band) {
-  uint64_t line = atw::band_start_line(config, band);
-  return line ? vsync + line * watch.cycles_per_line() : vsync + 1;
+  return start_window(harness, vsync_time, config, band).first;
 }
 
 void wait_starts(Harness& harness, const FrameWatch& watch, size_t count, uint64_t limit) {
@@ -55,6 +68,7 @@ ATW_TEST(pose_framing, harness) {
   watch.program_and_enable(config);
   watch.start_display(kLineCycles, total_lines(config), 2000);
   const uint64_t vsync = watch.next_vsync();
+  const uint64_t vsync_time = harness.display.next_line_time(0);
 
   std::vector<Pose> good, bad;
   for (unsigned k = 0; k < 4; ++k) {
@@ -77,7 +91,7 @@ ATW_TEST(pose_framing, harness) {
 
   // Band 1: good, then three beats with TLAST on the third
   wait_starts(harness, watch, 1, 3 * vsync);
-  uint64_t latch = start_cycle(watch, vsync, config, 1);
+  uint64_t latch = start_cycle(harness, vsync_time, config, 1);
   watch.expect_register(ATW_REG_LAST_TIMESTAMP, good[0].timestamp, "LAST_TIMESTAMP after band 0");
   packets.push_back(watch.send_pose(good[1], latch - 1500));
   harness.pose.send_long(bad[1], latch - 1000);
@@ -91,14 +105,14 @@ ATW_TEST(pose_framing, harness) {
   // Band 2: one beat with TLAST directly followed by a good packet
   wait_starts(harness, watch, 2, 20000);
   watch.expect_register(ATW_REG_LAST_TIMESTAMP, good[1].timestamp, "LAST_TIMESTAMP after band 1");
-  latch = start_cycle(watch, vsync, config, 2);
+  latch = start_cycle(harness, vsync_time, config, 2);
   harness.pose.send_short(bad[2], latch - 1500);
   packets.push_back(watch.send_pose(good[2], latch - 1500));
 
   // Band 3: three beats directly followed by a good packet
   wait_starts(harness, watch, 3, 20000);
   watch.expect_register(ATW_REG_LAST_TIMESTAMP, good[2].timestamp, "LAST_TIMESTAMP after band 2");
-  latch = start_cycle(watch, vsync, config, 3);
+  latch = start_cycle(harness, vsync_time, config, 3);
   harness.pose.send_long(bad[3], latch - 1500);
   packets.push_back(watch.send_pose(good[3], latch - 1500));
   wait_starts(harness, watch, 4, 20000);
@@ -114,8 +128,11 @@ ATW_TEST(pose_framing, harness) {
 
 // LATCH CYCLE SWEEP
 // One frame per offset. Band 0 of every frame may start at line 8, which fixes its latch
-// cycle, and the new pose's last beat is accepted at that cycle plus the offset.
+// cycle, and the new pose's last beat is accepted at that cycle plus the offset. The display
+// clock is locked to clk, so the crossing takes the same time in every frame, and the offsets
+// are counted from the first cycle of its latency window.
 ATW_TEST(pose_in_latch_cycle, harness) {
+  harness.lock_display_clock();
   light_backpressure(harness.memory, harness.options().seed);
   FrameWatch watch(harness);
   LayoutSettings layout = latch_layout();
@@ -126,14 +143,21 @@ ATW_TEST(pose_in_latch_cycle, harness) {
   const unsigned lines = total_lines(config);
   watch.start_display(kLineCycles, lines, 2000);
   const uint64_t first_vsync = watch.next_vsync();
+  const uint64_t first_vsync_time = harness.display.next_line_time(0);
   const uint64_t frame_cycles = uint64_t(lines) * kLineCycles;
 
-  const std::vector<int> offsets{-3, -2, -1, 0, 1, 2, 3};
+  // Three cycles either side of the window
+  const EngineWindow window = start_window(harness, first_vsync_time, config, 0);
+  const int width = int(window.last - window.first);
+  std::vector<int> offsets;
+  for (int offset = -3; offset <= width + 3; ++offset) offsets.push_back(offset);
+
   std::vector<unsigned> old_packets, new_packets;
   std::vector<uint64_t> latches;
   for (size_t k = 0; k < offsets.size(); ++k) {
     uint64_t vsync = first_vsync + k * frame_cycles;
-    uint64_t latch = start_cycle(watch, vsync, config, 0);
+    uint64_t latch =
+        start_cycle(harness, first_vsync_time + k * harness.display.frame_period(), config, 0);
     latches.push_back(latch);
     old_packets.push_back(
         watch.send_pose(step_pose(unsigned(2 * k), 0x200 + 2 * k), k ? vsync - 5000 : 0));
@@ -156,10 +180,20 @@ ATW_TEST(pose_in_latch_cycle, harness) {
                 (unsigned long long)latches[k], (unsigned long long)band0.start.cycle,
                 used_new ? "new" : "old");
   }
+
+  // The latch lies in the window and is the same in every frame: a pose accepted before it is
+  // used and one accepted in it or later is not
+  int latch = 0;
+  while (latch <= width && watch.retired()[2 * size_t(latch + 3)].candidate ==
+                               int(new_packets[size_t(latch + 3)]))
+    ++latch;
+  harness.check(latch <= width, "band 0 latched after the crossing's latency window");
+  std::printf("latch at window start %+d (window of %d cycles)\n", latch, width + 1);
   for (size_t k = 0; k < offsets.size(); ++k) {
     std::string why = "new pose accepted at latch cycle " +
-                      std::string(offsets[k] >= 0 ? "+" : "") + std::to_string(offsets[k]);
-    watch.expect_pose(2 * k, int(offsets[k] < 0 ? new_packets[k] : old_packets[k]), why);
+                      std::string(offsets[k] >= latch ? "+" : "") +
+                      std::to_string(offsets[k] - latch);
+    watch.expect_pose(2 * k, int(offsets[k] < latch ? new_packets[k] : old_packets[k]), why);
     watch.expect_pose(2 * k + 1, int(new_packets[k]), "newest pose before band 1");
   }
 }
@@ -173,11 +207,11 @@ ATW_TEST(pose_freshness, harness) {
   watch.add_config(config, "A");
   watch.program_and_enable(config);
   watch.start_display(kLineCycles, total_lines(config), 3000);
-  const uint64_t vsync = watch.next_vsync();
+  const uint64_t vsync_time = harness.display.next_line_time(0);
 
   std::vector<unsigned> fresh;
   for (unsigned b = 0; b < 4; ++b) {
-    uint64_t latch = start_cycle(watch, vsync, config, b);
+    uint64_t latch = start_cycle(harness, vsync_time, config, b);
     watch.send_pose(step_pose(2 * b, 0x300 + 2 * b), latch - 2001);
     fresh.push_back(watch.send_pose(step_pose(2 * b + 1, 0x301 + 2 * b), latch - 301));
   }
@@ -185,7 +219,7 @@ ATW_TEST(pose_freshness, harness) {
   watch.finish_quiet();
 
   for (unsigned b = 0; b < 4; ++b) {
-    uint64_t lead = start_cycle(watch, vsync, config, b) - watch.accepted(fresh[b]);
+    uint64_t lead = start_cycle(harness, vsync_time, config, b) - watch.accepted(fresh[b]);
     harness.check(lead == 300, "scenario: pose accepted " + std::to_string(lead) +
                                    " cycles before the setup of band " + std::to_string(b));
     bool met = watch.retired()[b].candidate == int(fresh[b]);
@@ -265,10 +299,10 @@ ATW_TEST(stale_limit, harness) {
   watch.program_and_enable(config);
   const unsigned lines = total_lines(config);
   watch.start_display(kLineCycles, lines, 2000);
-  const uint64_t vsync = watch.next_vsync();
+  const uint64_t vsync_time = harness.display.next_line_time(0);
   const uint64_t frame_cycles = uint64_t(lines) * kLineCycles;
   auto latch = [&](unsigned frame, unsigned band) {
-    return start_cycle(watch, vsync + frame * frame_cycles, config, band);
+    return start_cycle(harness, vsync_time + frame * harness.display.frame_period(), config, band);
   };
 
   // Frame 1 band 0 has no pose; band 1 a young one. Frame 2 band 0 reuses it, old by then.
@@ -300,7 +334,8 @@ ATW_TEST(stale_limit, harness) {
 }
 
 // BAND LEAD
-// ACTIVE_START 100 and BAND_LEAD 32: band b may start at line 68 + 32 b and no earlier.
+// ACTIVE_START 100 and BAND_LEAD 32: band b may start at line 68 + 32 b and no earlier, as the
+// engine sees the line through the crossing.
 ATW_TEST(band_lead_32, harness) {
   light_backpressure(harness.memory, harness.options().seed);
   FrameWatch watch(harness);
@@ -310,7 +345,7 @@ ATW_TEST(band_lead_32, harness) {
   watch.add_config(config, "A");
   watch.program_and_enable(config);
   watch.start_display(kLineCycles, total_lines(config), 2000);
-  const uint64_t vsync = watch.next_vsync();
+  const uint64_t vsync_time = harness.display.next_line_time(0);
   watch.send_pose(step_pose(4, 0x600), 0);
 
   wait_retired(harness, watch, 4, 60000);
@@ -318,7 +353,8 @@ ATW_TEST(band_lead_32, harness) {
 
   for (unsigned b = 0; b < 4; ++b) {
     const FrameWatch::Start& start = watch.starts()[b];
-    uint64_t earliest = vsync + uint64_t(config.active_start + 32 * b - 32) * kLineCycles;
+    const EngineWindow window = start_window(harness, vsync_time, config, b);
+    const uint64_t earliest = window.first;
     std::printf(
         "band %u: may start at %llu, first record read %llu (+%lld), right-eye records "
         "%llu\n",
@@ -326,7 +362,7 @@ ATW_TEST(band_lead_32, harness) {
         (long long)(start.cycle - earliest), (unsigned long long)start.right_cycle);
     harness.check(start.cycle >= earliest,
                   "band " + std::to_string(b) + " read its first record before its start line");
-    harness.check(start.cycle < earliest + 64,
+    harness.check(start.cycle < window.last + 64,
                   "band " + std::to_string(b) + " idle engine took over 64 cycles to start");
     harness.check(start.right_cycle > start.cycle,
                   "band " + std::to_string(b) + " read right-eye records first");
