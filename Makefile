@@ -42,7 +42,7 @@ LINT_WAIVERS := rtl/lint/waivers.vlt
 # TESTBENCH
 # Tests are NAME or NAME@SEED; TEST_ARGS_<NAME> adds options and plusargs to every run of NAME.
 TESTS ?= smoke@1 smoke@2
-UNIT_TESTS ?=
+UNIT_TESTS ?= unit_setup_math unit_warp unit_filter unit_tcache unit_display_sync
 TEST_TIMEOUT ?= 600
 TEST_JOBS ?= 2
 DEFAULT_SEED ?= 1
