@@ -1,0 +1,166 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had
+only the requirements and the plan, and a second review of the plan followed
+later. Each review worked concrete cases through the plan and reported only
+faults it could show. The table keeps each case, its severity, what the
+design does about it, and the test or run that covers it. Test names are
+those of the test plan, and ``@`` marks a seed or a parameter set.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR1
+     - Left and right eyes of one display band latch their poses about 51k
+       cycles apart, so the same lines are warped with two poses, and the
+       right eye's latch runs ahead of its own setup.
+     - high
+     - A band is both eyes of a 32-line row and latches one pose, used by
+       both eyes. The latch happens when setup holds no earlier tile.
+     - pose_between_eyes, pose_in_latch_cycle, pose_freshness
+   * - DR2
+     - Entries that hit a line whose fill returned SLVERR read the slot after
+       the fill entry was freed and output garbage.
+     - high
+     - A poison bit per line slot, written at fill commit and read with the
+       texels.
+     - read_error_shared_line, read_error_line, unit_tcache (poison on a
+       hit), the fill protocol model tcache_fill
+   * - DR3
+     - A 1440-wide output has 45 tiles per row, and a 64-byte record burst
+       reads past the array or crosses 4 KB.
+     - high
+     - Plane-record base 64-byte aligned (validation rule 7) and record rows
+       padded to a multiple of four.
+     - edge_1440, commit_rules (rule 7)
+   * - DR4
+     - A band in flight at vsync delays the configuration switch, yet band 0
+       of the new frame could start under the old set, in the vsync cycle, or
+       before vsync when ``display_line`` wraps.
+     - high
+     - Frames are armed by vsync, no band starts in a vsync cycle or while a
+       set is due, and each band carries its frame's epoch for the late flag.
+     - overrun, band_lead_32, frame_late
+   * - DR5
+     - Pixels whose exact coordinate lies within the coordinate error of the
+       buffer edge or of w = 0 differ from SciPy by up to 200 LSB.
+     - medium
+     - The specification states the error bound, and the SciPy comparison
+       leaves out and counts only those pixels.
+     - accuracy (with the SciPy comparison script), model_selftest
+   * - DR6
+     - Eight outstanding bursts cannot hide 160 cycles of latency at the
+       real-time rate, and a 64-bit bus caps writes at 1.0 pixel per clock.
+     - medium
+     - The targets apply to the default build; the other builds report their
+       throughput beside the bound that limits them.
+     - throughput, params_throughput
+   * - DR7
+     - Band 0 may start only after vsync, so with a short back porch it misses
+       its deadline at the target rate.
+     - medium
+     - The specification states the back porch band 0 needs (about 25 lines),
+       and a test runs standard 1080p timing.
+     - timing_1080p
+   * - DR8
+     - Fill bursts and plane-record bursts together could exceed
+       MAX_READ_BURSTS, and at 64 the reserved plane ID needs a seventh bit.
+     - low
+     - MAX_READ_BURSTS bounds all reads, and IDs are
+       ``clog2(MAX_READ_BURSTS) + 1`` bits.
+     - read_ids@r8, read_ids@r64, the bound checker of the AXI master
+   * - DR9
+     - A soft reset that cleared the pending set would lose a commit that had
+       passed validation.
+     - low
+     - The configuration sets survive a soft reset.
+     - soft_reset_traffic, first_access_after_reset
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A commit made while the switch waits for a band in flight overwrites
+       the only pending set and runs in the current frame.
+     - high
+     - A vsync moves the pending set into a separate due set. The delayed
+       switch loads only the due set, and later commits wait for the next
+       vsync.
+     - commit_delayed_switch
+   * - R2
+     - A COMMIT access that completes just before vsync is still being
+       validated at vsync and misses it.
+     - high
+     - ``PREADY`` is held low on COMMIT until validation and the copy into
+       the pending set are done, so the completion cycle decides.
+     - commit_in_vsync_cycle
+   * - R3
+     - Display timing that does not come from the engine clock is sampled
+       without a crossing, and a multi-bit ``display_line`` can be read
+       wrong.
+     - high
+     - The display timing gets its own clock and reset (``display_clk``,
+       ``display_rst_n``) and enters the engine through one four-phase
+       handshake with the line number held stable, so the engine never sees a
+       mix of two lines.
+     - unit_display_sync, display_unrelated_clocks, display_reset_alone,
+       display_line_511_512
+   * - R4
+     - ENABLE set again after an abort resumes a frame that is already late.
+     - medium
+     - An abort or a cleared ENABLE disarms the frame. Only a vsync that
+       comes with ENABLE set arms one.
+     - enable_after_abort
+   * - R5
+     - ``rst_n`` in the middle of a write burst leaves the slave waiting for
+       beats, and the next frame's beats complete the old burst.
+     - medium
+     - The specification allows ``rst_n`` only together with the AXI side's
+       reset, or after an abort or soft reset has drained the engine.
+     - rst_n_traffic
+
+Protocol model
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - An abort while a fill request waits in the read master: the request
+       keeps its fill entry with no owner, so a drain that waits for free
+       entries never ends.
+     - medium
+     - The drain waits only for AXI, and the engine reset that ends it
+       discards held requests and frees every fill entry.
+     - tcache_fill model, abort_32_in_flight
+   * - M2
+     - A lookup directly behind a clear of the valid bits hits a line of the
+       previous eye.
+     - high
+     - The bypass forwards the clear as a write to every slot.
+     - tcache_pipe model, unit_tcache (lookup behind a clear)
