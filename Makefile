@@ -44,7 +44,7 @@ LINT_WAIVERS := rtl/lint/waivers.vlt
 TESTS ?= smoke@1 smoke@2
 UNIT_TESTS ?= unit_setup_math unit_warp unit_filter unit_tcache unit_display_sync
 TEST_TIMEOUT ?= 600
-TEST_JOBS ?= 2
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
 DEFAULT_SEED ?= 1
 
 TB_BUILD := $(BUILD)/tb/w$(AXI_DATA_WIDTH)_r$(MAX_READ_BURSTS)_c$(TCACHE_KB)$(if $(filter 1,$(COVERAGE)),_cov)

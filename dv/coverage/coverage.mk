@@ -3,7 +3,7 @@
 # folder of their own. Only the data of passing runs is merged.
 COVERAGE_DIR = $(abspath $(or $(BUILD),build))/coverage
 COVERAGE_MIN ?= 90
-COVERAGE_JOBS ?= 2
+COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_TESTS ?= $(TESTS)
 COVERAGE_UNITS ?= unit_setup_math unit_warp unit_filter unit_tcache
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -44,7 +44,7 @@ endef
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)/data
 	@$(if $(COVERAGE_TESTS),$(MAKE) --no-print-directory test COVERAGE=1 \
-	  BUILD=$(COVERAGE_DIR)/build TESTS="$(COVERAGE_TESTS)" UNIT_TESTS= JOBS=$(COVERAGE_JOBS) \
+	  BUILD=$(COVERAGE_DIR)/build TESTS="$(COVERAGE_TESTS)" UNIT_TESTS= JOBS=$(JOBS) \
 	  TEST_JOBS=$(COVERAGE_JOBS) SIM_VERILATE="$(COVERAGE_VERILATE)"; true,true)
 	@status=0; \
 	for result in $(COVERAGE_DIR)/build/test/results/*.result; do \
