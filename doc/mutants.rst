@@ -95,28 +95,36 @@ GONE         the old text is no longer in the file, so the row leaves the
              table
 ===========  ================================================================
 
-The target prints ``N killed, N survived, N not built`` and fails on a
-survivor without a waiver, on any other result than KILLED or SURVIVED, and
-on more than two waivers. A waiver is the reason written in the last column of
-its row.
+A survivor can instead be proved equivalent to the unchanged RTL. The proofs
+are the eqy files of ``dv/mutants/eqy/``, one per row and named by its id.
+``make mutants-equivalence`` runs them alone, and ``make mutants`` runs them
+after the rows. Each proof applies the row to a copy of ``rtl/`` with
+``run.sh --apply``, takes the copy as gate and the unchanged RTL as gold, and
+reads only the module that holds the line, with its large submodules read as
+black boxes (they are the same on both sides). A proof passes only when eqy
+reports every partition proved within ``MUTANT_PROOF_TIMEOUT`` (600 s).
+
+The target prints ``N killed, N survived (N proved equivalent), N not built``
+and fails on a survivor with neither a proof nor a waiver, on any other result
+than KILLED or SURVIVED, and on more than two waivers. A waiver is the reason
+written in the last column of its row.
 
 Results
 -------
 
 The table was drawn at the commit before it, with 15 control and 15 data
-lines. Every row built. Five lines of ``atw_setup_grid.v`` and one of
-``atw_regs.v`` had moved by the time of the run and were taken at their new
-place. The first run named ``frame_small@1`` for most top-level lines, and
-the rows it missed were then run against the test that exercises them, on the
-same mutated build.
+lines. Every row built. Twelve lines (in ``atw_setup_grid.v``,
+``atw_regs.v``, ``atw_setup_math.v`` and the texture cache) have moved since
+the draw and are taken at the nearest place of their text. Note that m08 is the reset value of ``emit_first_reg``,
+because the other assignment of 0 to that register differs in its spacing.
 
-The first run gave 17 killed, 12 survived and 0 not built. Row m10 was
-reported gone by a stricter line check, which now takes the nearest
-occurrence. The test of each row below is the one in the table now.
+The last full run (``make mutants`` with two rows at a time, 30 minutes) ended
+with ``24 killed, 6 survived (2 proved equivalent), 0 not built``. The target
+fails, because m08 and m18 have neither a proof nor a waiver.
 
-====  ===================  ========  ==============  =====================  ===========
+====  ===================  ========  ==============  =====================  ==========
 id    file                 class     operator        test                   result
-====  ===================  ========  ==============  =====================  ===========
+====  ===================  ========  ==============  =====================  ==========
 m01   atw_regs_check.v     control   zero_to_one     commit_rules@1         killed
 m02   atw_setup_grid.v     control   eq_to_ne        transparent@1          killed
 m03   atw_wr_retire.v      control   one_to_zero     write_error@1          killed
@@ -126,17 +134,17 @@ m06   atw_tcache_data.v    control   zero_to_one     unit_tcache            kill
 m07   atw_fetch.v          control   and_to_or       frame_small@1          killed
 m08   atw_setup_grid.v     control   zero_to_one     frame_small@1          survived
 m09   atw_tcache_data.v    control   zero_to_one     unit_tcache            killed
-m10   atw_regs.v           control   zero_to_one     frame_small@1          survived
+m10   atw_regs.v           control   zero_to_one     soft_reset_traffic@1   killed
 m11   atw_regs.v           control   zero_to_one     frame_stale@1          killed
 m12   atw_setup_math.v     control   zero_to_one     unit_setup_math        killed
 m13   atw_setup_grid.v     control   eq_to_ne        frame_small@1          killed
 m14   atw_regs_config.v    control   zero_to_one     regs_reset_values@1    killed
 m15   atw_regs.v           control   not_removed     regs_access@1          killed
-m16   atw_setup_plane.v    data      zero_to_one     frame_small@1          survived
+m16   atw_setup_plane.v    data      zero_to_one     frame_small@1          equivalent
 m17   atw_regs.v           data      one_to_zero     frame_small@1          killed
 m18   atw_regs_config.v    data      zero_to_one     frame_small@1          survived
 m19   atw_fetch.v          data      zero_to_one     frame_small@1          killed
-m20   atw_setup_grid.v     data      lt_to_le        frame_small@1          survived
+m20   atw_setup_grid.v     data      lt_to_le        frame_small@1          equivalent
 m21   atw_regs_check.v     data      bit_index       frame_small@1          waived
 m22   atw_setup_grid.v     data      not_removed     split_16@1             killed
 m23   atw_regs.v           data      zero_to_one     regs_reset_values@1    killed
@@ -147,46 +155,54 @@ m27   atw_wr_retire.v      data      eq_to_ne        read_error_line@1      kill
 m28   atw_tcache_tag.v     data      eq_to_ne        unit_tcache            killed
 m29   atw_wr_assemble.v    data      or_to_and       read_error_line@1      killed
 m30   atw_sched.v          data      one_to_zero     frame_small@1          killed
-====  ===================  ========  ==============  =====================  ===========
+====  ===================  ========  ==============  =====================  ==========
 
-That is 23 killed, 5 survived and 2 waived. Control rows were killed 13 of
-15 times and data rows 10 of 15 times. Every kill came from a ``FAIL``
-verdict or a bound assertion. Two of the verdicts (m13 and m17) were the
-testbench's cycle limit on band dones.
+Control rows were killed 14 of 15 times and data rows 10 of 15 times. Every
+kill came from a ``FAIL`` verdict or a bound assertion. m10 was killed once
+``soft_reset_traffic`` passed on the unchanged RTL: it expects ``LAST_BAND``
+to read 0 after a soft reset and reads 0x80000000.
 
-Survivors
----------
+Equivalence proofs
+------------------
 
-Six first-run survivors were killed by an existing test that exercises
-their line: m01 by ``commit_rules`` (a refused timing rule reads as a pass),
-m02 by ``transparent`` (the fit starts after the first cell, so a tile is
-drawn from the transparency of the tile before), m14 and m23 by
-``regs_reset_values`` (IRQ_RAW and READ_ERROR_INFO after reset), m15 by
-``regs_access`` (a write with ``PSTRB`` 0 clears IRQ_ENABLE) and m22 by
-``split_16`` (the ``desc_area_partial`` assertion).
+The first attempts let eqy split each module into a partition per register
+bit (more than 5,000 in ``atw_regs_config``), which took 7 to 12 minutes.
+Two proofs now finish:
+
+- m20 (``<`` becomes ``<=`` in the y0 minimum of a union) is proved on
+  ``atw_setup_grid`` with ``atw_project`` and ``atw_fifo`` as black boxes.
+  Every register is matched, so each of the 1,827 partitions is one register
+  input, proved by the SAT strategy in under 4 minutes. The same file fails
+  on five union registers when ``<`` is made ``>`` instead.
+- m16 (reset value of ``burst_reg``) is proved on ``atw_setup_plane`` with
+  ``atw_fifo`` as a black box, in under 20 seconds. A changed reset value
+  cannot be proved register by register, so only the ports are matched.
+  Both sides start from all flops at 0, and PDR proves the ports equal for
+  every input sequence, resets included. The same file fails when the value
+  loaded at the start of a band is changed instead.
+
+m08 is the same kind of fault in ``atw_setup_grid``. The whole-module PDR
+proof did not finish in 5 minutes, so it has no proof. ``emit_first_reg`` is
+set in the idle state, which follows every reset, and is read only in the emit
+state, so we still expect it to be equivalent.
+
+m18 (default of the shadow read mux) has no proof either. Its register-level
+proof fails at ``read_data``, because ``config_hit`` and the address decode
+wires are matched and cut, which makes ``config_hit`` free of the address. A
+proof with those nets unmatched was not finished. Every address that sets
+``config_hit`` selects a shadow word (3 shared words and 27 per eye), so we
+expect it to be equivalent as well.
+
+Waivers
+-------
 
 Two rows are waived, with the reason in the table:
 
 - m21 moves the out-width rule one stage earlier in its delay chain. The
   shadow cannot be written while COMMIT is held with PREADY low, so both
   stages hold the same value when it is sampled.
-- m25 changes PRDATA only in writes and refused accesses, which the interface
-  document leaves open.
-
-Four survivors are equivalent by inspection. Their eqy proofs did not finish,
-because eqy splits these modules into more than a thousand single-bit
-partitions, and each takes about a quarter of a second.
-
-- m08 and m16 change a reset value that is overwritten before it is read.
-  ``emit_first_reg`` is set in the idle state, which every tile passes
-  through, and ``burst_reg`` is read only while the plane fetch is active and
-  is cleared when it starts.
-- m18 changes the default of the shadow read, which no address within the
-  configuration pages selects.
-- m20 replaces ``<`` with ``<=`` where equal values write the value the
-  register already holds.
-
-m10 clears ``LAST_BAND`` VALID on a soft reset. It needs a test that retires
-a band, soft-resets the engine and expects ``LAST_BAND`` to read 0 (VALID
-clear). ``soft_reset_traffic`` would reach the line, but it fails on the
-unchanged RTL today.
+- m25 turns the zero PRDATA of a write or refused access into the read mux.
+  A refused read still returns 0, because the mux already gives 0 for
+  unmapped and write-only addresses, so ``regs_reset_values`` does not see it
+  (it survived that test). Only PRDATA of an accepted write changes, which
+  APB ignores and the interface document leaves open.

@@ -3,20 +3,24 @@
 # first pass on the unchanged RTL, or its rows cannot be judged.
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_DIR = $(abspath $(or $(BUILD),build))/mutants
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(TEST_JOBS)
 MUTANT_WAIVERS_MAX := 2
+MUTANT_PROOF_TIMEOUT ?= 600
 
 mutant_rows = awk -F'\t' '!/^\#/ && $$1 != "id" && NF' $(MUTANT_TABLE)
 MUTANT_IDS = $(shell $(mutant_rows) | cut -f1)
 MUTANT_TESTS = $(sort $(shell $(mutant_rows) | cut -f9))
+MUTANT_PROOFS = $(basename $(notdir $(wildcard dv/mutants/eqy/*.eqy)))
+MUTANT_PROOF_DIR = $(MUTANT_DIR)/equivalence
 baseline_id = baseline-$(subst @,+,$(1))
 
-.PHONY: mutants mutant-baselines mutant-runs
+.PHONY: mutants mutant-baselines mutant-runs mutant-proofs mutants-equivalence
 
 mutants:
 	@rm -rf $(MUTANT_DIR); mkdir -p $(MUTANT_DIR)
 	@$(MAKE) --no-print-directory -k -j$(MUTANT_JOBS) mutant-baselines; true
 	@$(MAKE) --no-print-directory -k -j$(MUTANT_JOBS) mutant-runs; true
+	@$(MAKE) --no-print-directory -k -j$(MUTANT_JOBS) mutant-proofs; true
 	@status=0; \
 	for test in $(MUTANT_TESTS); do \
 	  id=baseline-$$(echo $$test | tr @ +); \
@@ -26,12 +30,16 @@ mutants:
 	$(mutant_rows) | while IFS= read -r row; do \
 	  id=$$(printf '%s\n' "$$row" | cut -f1); waiver=$$(printf '%s\n' "$$row" | cut -f10); \
 	  result=$$(cut -d' ' -f2 $(MUTANT_DIR)/$$id/result 2>/dev/null || echo MISSING); \
-	  echo "$$id $$result $${waiver:+(waived)}"; \
+	  proof=$$(cut -d' ' -f2 $(MUTANT_PROOF_DIR)/$$id/result 2>/dev/null); \
+	  note=$${waiver:+(waived)}; \
+	  [ "$$result $$proof" != "SURVIVED PROVED" ] || note="(equivalent)"; \
+	  echo "$$id $$result $$note"; \
 	done >$(MUTANT_DIR)/summary; \
 	killed=$$(grep -c ' KILLED' $(MUTANT_DIR)/summary); \
 	survived=$$(grep -c ' SURVIVED' $(MUTANT_DIR)/summary); \
 	not_built=$$(grep -c ' NOT_BUILT' $(MUTANT_DIR)/summary); \
-	echo "$$killed killed, $$survived survived, $$not_built not built"; \
+	equivalent=$$(grep -c '(equivalent)' $(MUTANT_DIR)/summary); \
+	echo "$$killed killed, $$survived survived ($$equivalent proved equivalent), $$not_built not built"; \
 	unwaived=$$(grep ' SURVIVED *$$' $(MUTANT_DIR)/summary | cut -d' ' -f1 | tr '\n' ' '); \
 	other=$$(grep -vE ' (KILLED|SURVIVED)' $(MUTANT_DIR)/summary | tr '\n' ';'); \
 	waivers=$$(grep -c '(waived)' $(MUTANT_DIR)/summary); \
@@ -49,3 +57,25 @@ $(MUTANT_DIR)/baseline-%/result:
 
 $(MUTANT_DIR)/%/result:
 	@MUTANT_BUILD=$(MUTANT_DIR) dv/mutants/run.sh $*
+
+# EQUIVALENCE PROOFS
+# A survivor with a proof in dv/mutants/eqy/ is compared with the unchanged RTL, the mutated copy as
+# gate. A proof that fails or runs out of time leaves the row a survivor.
+mutant-proofs: $(foreach id,$(MUTANT_PROOFS),$(MUTANT_PROOF_DIR)/$(id)/result)
+
+mutants-equivalence:
+	@rm -rf $(MUTANT_PROOF_DIR)
+	@$(MAKE) --no-print-directory -k -j$(MUTANT_JOBS) mutant-proofs; true
+	@status=0; \
+	for id in $(MUTANT_PROOFS); do \
+	  grep -q ' PROVED' $(MUTANT_PROOF_DIR)/$$id/result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+$(MUTANT_PROOF_DIR)/%/result: dv/mutants/eqy/%.eqy
+	@MUTANT_BUILD=$(MUTANT_PROOF_DIR) dv/mutants/run.sh --apply $* >/dev/null
+	@dir=$(MUTANT_PROOF_DIR)/$*; ln -sfn $(abspath rtl) $$dir/gold; \
+	if (cd $$dir && timeout $(MUTANT_PROOF_TIMEOUT) eqy -f -d proof $(abspath $<) \
+	      </dev/null >eqy.log 2>&1) && grep -q 'Successfully proved designs equivalent' $$dir/eqy.log; \
+	then result=PROVED; else result=NOT_PROVED; fi; \
+	echo "$* $$result $$(grep -m1 -E 'Failed to prove|DONE' $$dir/eqy.log | cut -c1-120)" | tee $@

@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Apply one mutant of the table to a copy of rtl/ and run its test there.
-# Usage: run.sh ID | run.sh --baseline TEST
+# Usage: run.sh ID | run.sh --baseline TEST | run.sh --apply ID
 # Prints one line: ID RESULT detail, with RESULT one of KILLED, SURVIVED, NOT_BUILT, TIMEOUT,
 # NO_VERDICT or GONE. A baseline run prints PASS or FAIL for the test on the unchanged RTL.
+# --apply stops after the mutation and prints APPLIED, for the equivalence proofs.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -13,6 +14,11 @@ make_jobs=${MUTANT_MAKE_JOBS:-1}
 tcache_configs=${MUTANT_TCACHE_CONFIGS:-16-8-64 32-32-128 64-64-256}
 
 # ROW
+apply_only=0
+if [ "${1:-}" = "--apply" ]; then
+  apply_only=1
+  shift
+fi
 if [ "${1:-}" = "--baseline" ]; then
   id=baseline-${2//@/+}
   test=$2
@@ -82,6 +88,10 @@ if [ -n "$file" ]; then
   fi
   diff "$root/$file" "$target" >"$dir/mutation.diff"
   [ "$where" = "$line" ] || echo "moved from line $line to $where" >>"$dir/mutation.diff"
+fi
+
+if [ "$apply_only" -eq 1 ]; then
+  finish APPLIED "$file line $where"
 fi
 
 # VERDICT
