@@ -7,6 +7,8 @@ COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_TESTS ?= $(TESTS)
 COVERAGE_UNITS ?= unit_setup_math unit_warp unit_filter unit_tcache
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+# The cache bench runs one configuration per parameter value here, every combination in make test
+COVERAGE_TCACHE_CONFIGS ?= 16-8-64 32-32-128 64-64-256
 
 # Toggle coverage is left out because it is not reported. The functions that register the
 # coverage points are split, since the compiler takes over ten minutes on them whole.
@@ -29,6 +31,7 @@ mkdir -p $(COVERAGE_DIR)/units/$(1); \
 	  UNIT_VERILATE="$(call coverage_unit_verilate,$(1))" \
 	  UNIT_SETUP_MATH_VERILATE="$(call coverage_unit_verilate,$(1))" \
 	  TCACHE_UNIT_VERILATE="$(call coverage_unit_verilate,$(1))" \
+	  TCACHE_UNIT_CONFIGS="$(COVERAGE_TCACHE_CONFIGS)" \
 	  >$(COVERAGE_DIR)/units/$(1).log 2>&1 && ls $(COVERAGE_DIR)/units/$(1)/*.dat >/dev/null 2>&1; then \
 	  for data in $(COVERAGE_DIR)/units/$(1)/*.dat; do \
 	    cp $$data $(COVERAGE_DIR)/data/$(1)-$$(basename $$data); \
