@@ -62,15 +62,19 @@ for 425 MHz on ASAP7.
 ## Running
 
 ```
-make check      # lint, elab and test: the test command CI runs
+make check      # lint, elab, test, formal and coverage: the test command CI runs
 make lint       # Verilator -Wall and slang on every parameter set
 make elab       # structural checks: no latch, loop, undriven or multiply driven net
 make test       # unit and top-level tests, prints "N passed, N failed"
+make formal     # SymbiYosys proofs of retirement, fill bookkeeping and the read bound
+make coverage   # line and branch coverage under Verilator, at least 90%
+make mutants    # the 30 deliberate faults of dv/mutants, each against its test
 make model      # Murphi models of the cache fill protocol (needs rumur)
 make synth      # synthesis of the default build at the slow corner
 ```
 
-`.ci/run` installs what the tests need and runs `make check`.
+`.ci/run` installs what the tests need and runs `make check`. The tools
+behind each target and their versions are listed in tools/README.rst.
 
 ## Measured results
 
