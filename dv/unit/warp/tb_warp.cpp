@@ -327,11 +327,11 @@ std::vector<Descriptor> split_tile(Stimulus& stim, const Descriptor& tile) {
   return out;
 }
 
-Config random_config(Stimulus& stim, int session) {
+Config random_config(Stimulus& stim, int round) {
   Config cfg{};
   const int widths[] = {1920, 1440, 1448, 1432, 8 * static_cast<int>(stim.range(1, 240))};
   const int heights[] = {1080, 1080, 1200, 8 * static_cast<int>(stim.range(1, 135))};
-  cfg.out_width = widths[session % 5];
+  cfg.out_width = widths[round % 5];
   cfg.out_height = heights[stim.range(0, 3)];
   for (int eye = 0; eye < 2; ++eye) {
     if (stim.chance(0.25)) {
@@ -386,12 +386,12 @@ void make_tile(Stimulus& stim, const Config& cfg, TileKind kind, Descriptor& til
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
-  int sessions = 12;
+  int rounds = 12;
   int tiles = 40;
   for (int a = 1; a < argc; ++a) {
     const std::string arg = argv[a];
     if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
-    if (arg.rfind("+sessions=", 0) == 0) sessions = std::stoi(arg.substr(10));
+    if (arg.rfind("+rounds=", 0) == 0) rounds = std::stoi(arg.substr(10));
     if (arg.rfind("+tiles=", 0) == 0) tiles = std::stoi(arg.substr(7));
   }
   Stimulus stim(seed);
@@ -407,17 +407,17 @@ int main(int argc, char** argv) {
                             TileKind::kAffine,    TileKind::kAffine,    TileKind::kCrossing,
                             TileKind::kBehind,    TileKind::kAway,      TileKind::kExtreme};
 
-  // Random sessions, each under its own configuration with random stalls on both sides.
-  for (int session = 0; session < sessions; ++session) {
-    h.cfg = random_config(stim, session);
+  // Random rounds, each under its own configuration with random stalls on both sides.
+  for (int round = 0; round < rounds; ++round) {
+    h.cfg = random_config(stim, round);
     h.apply_config();
-    h.dut->rst_n = session == 0 ? 0 : 1;
-    if (session == 0) {
+    h.dut->rst_n = round == 0 ? 0 : 1;
+    if (round == 0) {
       h.dut->s_desc_valid = 0;
       for (int c = 0; c < 5; ++c) h.step();
       h.dut->rst_n = 1;
     }
-    h.ready_chance = session % 3 == 2 ? 1.0 : stim.uniform(0.3, 0.95);
+    h.ready_chance = round % 3 == 2 ? 1.0 : stim.uniform(0.3, 0.95);
     h.desc_chance = stim.uniform(0.3, 1.0);
     for (int t = 0; t < tiles; ++t) {
       Descriptor tile{};
@@ -434,7 +434,7 @@ int main(int argc, char** argv) {
       }
     }
     if (!h.drain(2000000)) {
-      std::printf("session %d did not drain: %zu pairs outstanding\n", session, h.expected.size());
+      std::printf("round %d did not drain: %zu pairs outstanding\n", round, h.expected.size());
       ok = false;
       break;
     }
