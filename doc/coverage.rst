@@ -39,52 +39,47 @@ the target. There are none.
 Results
 -------
 
-Our run took the 52 entries of the test list that use the default build,
-the four unit testbenches, and three configurations of ``unit_tcache``
-(16-8-64, 32-32-128 and 64-64-256, through ``TCACHE_UNIT_CONFIGS``). The six
-entries on other parameter sets were not run. Four tests failed and were left
-out (``abort_32_in_flight``, ``soft_reset_traffic``, ``rst_n_traffic`` and
-``first_cycle_after_reset``), so the target failed on incomplete figures.
-Each of them fails in the same way without coverage.
+``make coverage`` as part of ``make check`` on a clean clone ran every entry
+of the test list (81, on all parameter sets) and the unit testbenches of
+setup math, warp, filter and the texel cache (three cache configurations,
+16-8-64, 32-32-128 and 64-64-256). Every run passed and no exclusion was
+applied.
 
 ============  ==================  ==================
 unit          line                branch
 ============  ==================  ==================
 fetch         100.0% (47/47)      100.0% (52/52)
-filter        100.0% (13/13)      100.0% (12/12)
+filter        100.0% (12/12)      100.0% (10/10)
 primitives    100.0% (32/32)      100.0% (32/32)
 regs          99.0% (196/198)     98.5% (128/130)
-sched         100.0% (58/58)      95.2% (40/42)
-setup         99.8% (617/618)     99.5% (195/196)
-tcache        100.0% (140/140)    100.0% (96/96)
-warp          100.0% (363/363)    100.0% (82/82)
-wr            92.6% (88/95)       98.2% (112/114)
-total         99.4% (1554/1564)   99.1% (749/756)
+sched         100.0% (58/58)      97.6% (41/42)
+setup         99.8% (634/635)     99.5% (195/196)
+tcache        100.0% (146/146)    100.0% (100/100)
+warp          98.4% (371/377)     100.0% (82/82)
+wr            99.0% (96/97)       99.2% (117/118)
+other         100.0% (10/10)      100.0% (16/16)
+total         99.4% (1602/1612)   99.4% (773/778)
 ============  ==================  ==================
 
 ``atw_top.v`` holds only instances and continuous assignments, which carry no
-line points. The four unit testbenches alone reach 100% of lines and branches
-of the files they test.
+line points.
 
 These lines and branches were not reached:
 
-- ``atw_regs.v`` 586 and 587, the saturation of an event counter, which needs
-  2^32 events.
-- ``atw_regs.v`` 387 and 398, a soft reset requested while an abort drains or
-  flushes. The soft-reset tests were left out of this run.
-- ``atw_sched.v`` 254, the issue of an eye whose band has one tile, which needs
-  an output at most 32 pixels wide.
-- ``atw_sched_pose.v`` 107, the pose age held at its maximum, which needs a
-  pose older than the age counter can count.
-- ``atw_setup_plane.v`` 146, a plane-record slot held full by the grid stage,
+- ``atw_project.v``, the body of the function that sizes the leading-zero
+  tree. It runs at elaboration only, so simulation never counts it.
+- ``atw_regs.v``, the saturation of an event counter, which needs 2^32
+  events.
+- ``atw_regs.v``, a soft reset requested while an abort drains or flushes
+  (both branches of that request).
+- ``atw_sched_pose.v``, the pose age held at its maximum, which needs a pose
+  older than the age counter can count.
+- ``atw_setup_plane.v``, a plane-record slot held full by the grid stage,
   which the tests never cause.
-- ``atw_setup_grid.v`` 647 and ``atw_wr_axi.v`` 203, the ``default`` arms of
-  state cases, which cannot be reached.
-- ``atw_wr_axi.v`` 192, the last tile of a row narrower than 32 pixels, which
+- ``atw_setup_grid.v`` and ``atw_wr_axi.v``, the ``default`` arms of state
+  cases, which cannot be reached.
+- ``atw_wr_axi.v``, the last tile of a row narrower than 32 pixels, which
   needs an output width that is not a multiple of 32.
-- ``atw_wr_axi.v`` 412 to 417 and ``atw_wr_assemble.v`` 160, the read and
-  bank selection of the 64 and 256-bit data paths, which only the builds with
-  those widths run.
 
 Cover points
 ------------

@@ -88,7 +88,7 @@ otherwise, with the make target named.
 | pose freshness: pose accepted 300 cycles before setup | used by the band | used | `make test` (pose_freshness) |
 | re-arm after a committed change of resolution, intrinsics or addresses | 2 cycles after vsync | within 64 | `make test` (rearm_64) |
 | band 0 at 1080p timing, ACTIVE_START 41 | done at line 28 of 41 | by its deadline | `make test` (timing_1080p) |
-| line and branch coverage of the RTL | 99.4% and 99.1% | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.4% and 99.4% | 90% | `make coverage` |
 | synthesis at the ASAP7 slow corner, 2,353 ps | 212,477 cells, 48,806 um2, WNS -57 ps in the timing report, met by the layout estimate | no negative slack | `make synth` |
 
 Throughput of the other builds, reported beside the bound that limits them
