@@ -10,7 +10,7 @@ for 425 MHz on ASAP7.
 
 ```
  APB4 ──► atw_regs ── active configuration ──► every unit        irq
- pose AXI4-Stream ──► atw_sched ◄── display_vsync, display_line
+ pose AXI4-Stream ──► atw_sched ◄── atw_display_sync ◄── display timing (display_clk)
                         │ tile commands, one pose per band
                         ▼
                     atw_setup ◄── plane records ──┐
@@ -37,7 +37,8 @@ for 425 MHz on ASAP7.
 - Late latch: one pose per two-eye band, taken when setup can begin the band,
   with stale detection and a logged timestamp.
 - Bands scheduled against `display_line` and `display_vsync`, left eye then
-  right, never more than one band-time before their deadline.
+  right, never more than one band-time before their deadline. The display
+  timing comes from its own clock through a four-phase handshake crossing.
 - Shadow, pending, due and active configuration sets over APB4, validated
   whole, applied at vsync once the pipeline is idle.
 - Non-blocking texel cache in eight banks with miss-under-miss, in-order fill
@@ -55,6 +56,8 @@ for 425 MHz on ASAP7.
 - doc/fill_protocol.rst: the Murphi models of the cache fill protocol.
 - doc/design_review.rst: review cases and the tests that cover them.
 - doc/test_plan.rst: the top-level tests and what each covers.
+- doc/formal.rst, doc/coverage.rst and doc/mutants.rst: the proofs, the
+  coverage results and the mutation campaign.
 - sw/atw_regs.h: the register header for software.
 - syn/README.rst: synthesis setup and figures.
 - tools/README.rst: the tools behind each make target and their versions.
