@@ -150,7 +150,8 @@ module atw_sched (
       inflight_ready && !issuing_reg && setup_free;
   wire out_free = !tile_valid_reg || m_tile_ready;
 
-  assign latch = out_free && start_allowed;
+  // The start condition already asks for an empty output register.
+  assign latch = start_allowed;
 
   wire [INFLIGHT_W-1:0] inflight_entry = {next_band_reg[BAND_W-1:0], stale, epoch_reg, deadline};
 
