@@ -1,4 +1,5 @@
 include tools/tools.mk
+include dv/scripts/python.mk
 -include dv/murphi/murphi.mk
 -include dv/model/model.mk
 -include $(wildcard dv/tb/*.mk)
@@ -44,7 +45,7 @@ LINT_WAIVERS := rtl/lint/waivers.vlt
 TESTS ?= smoke@1 smoke@2
 UNIT_TESTS ?= unit_setup_math unit_warp unit_filter unit_tcache unit_display_sync
 TEST_TIMEOUT ?= 600
-TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : n )))
 DEFAULT_SEED ?= 1
 
 TB_BUILD := $(BUILD)/tb/w$(AXI_DATA_WIDTH)_r$(MAX_READ_BURSTS)_c$(TCACHE_KB)$(if $(filter 1,$(COVERAGE)),_cov)
@@ -136,6 +137,8 @@ units-only: $(UNIT_RESULTS)
 # A harness that does not build fails every test in the list.
 test:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
+	@$(MAKE) --no-print-directory python-env || \
+	  echo "python-env failed, so every case check that imports NumPy or SciPy will fail"
 	@if $(MAKE) --no-print-directory tb; then \
 	  $(MAKE) --no-print-directory -k -j$(TEST_JOBS) tests-only; \
 	else \

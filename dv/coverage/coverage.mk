@@ -68,5 +68,5 @@ coverage:
 coverage-report:
 	@ls $(COVERAGE_DIR)/data/*.dat >/dev/null 2>&1 || { echo "coverage: no data"; exit 1; }
 	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
-	@$(or $(PYTHON),python3) dv/coverage/report.py --exclusions $(COVERAGE_EXCLUSIONS) \
+	@python3 dv/coverage/report.py --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --minimum $(COVERAGE_MIN) --annotate $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat

@@ -4,7 +4,6 @@
 BUILD ?= build
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS ?= -std=c++17 -O2 -Wall -Wextra
-PYTHON ?= python3
 
 MODEL_SOURCES := $(filter-out dv/model/model_selftest.cpp,$(wildcard dv/model/*.cpp))
 MODEL_HEADERS = $(wildcard dv/model/*.h) sw/atw_regs.h

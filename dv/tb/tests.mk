@@ -20,7 +20,6 @@ TEST_BUILD_c64 := TCACHE_KB=64
 
 # Tests whose run is followed by a check of the files they leave in their case folder
 TEST_CASE_CHECK_accuracy = $(PYTHON) dv/scripts/compare_scipy.py
-PYTHON ?= python3
 
 # RULES
 # This file is read before the Makefile sets its own variables, so targets name the results
