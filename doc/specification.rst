@@ -437,16 +437,23 @@ the source coordinates ``uq`` and ``vq`` in texels with 8 fraction bits. When
 #. The seed is ``r0 = T[index]`` with
    ``T[i] = floor((2^26 + 513 + 2 i) / (1026 + 4 i))``, the 16-bit rounding of
    ``2^25 / (513 + 2 i)``.
-#. Newton step: ``p = d r0``, ``e1 = 2^40 - p``, ``e2 = e1 >>> 16``,
-   ``rc = (r0 e2) >>> 15``. ``rc`` is below ``2^24`` for every ``d``, and is kept in 25 bits.
-#. ``uq = sat24((U rc) >>> (62 - z))`` and
-   ``vq = sat24((V rc) >>> (62 - z))``, where ``sat24`` clamps to
+#. Newton step with a second-order term: ``p = d r0``, ``e1 = 2^40 - p``,
+   ``e2 = e1 >>> 16``, ``f = e2 - 2^23`` (signed), ``e3 = e2 + ((f f) >> 23)``
+   and ``rc = (r0 e3) >>> 15``. ``e2`` is ``2^23 (1 + e)`` for the seed's
+   relative error ``e``, so ``e3`` is ``2^23 (1 + e + e^2)``. Over every ``d``,
+   ``f`` lies in ``[-16320, 16384]`` and ``rc`` in ``[2^23, 2^24)``, so ``rc``
+   is kept in 24 bits.
+#. ``uq = sat24(((U rc) >>> (61 - z) + 1) >>> 1)`` and
+   ``vq = sat24(((V rc) >>> (61 - z) + 1) >>> 1)``, which round to the nearest
+   1/256 texel with halves rounded up, where ``sat24`` clamps to
    ``[-2^23, 2^23 - 1]``.
 
-The reciprocal ``rc * 2^(z - 70)`` has a relative error below ``2^-17``, and
-it never exceeds ``1 / W``. Coordinates therefore come out slightly low: an
-exact integer coordinate ``k`` yields up to ``2^-17 k`` texel less, and the
-floor to 8 fraction bits can turn that into a fraction of 255 below ``k``.
+Over every ``d`` the reciprocal ``rc * 2^(z - 70)`` lies within a relative
+``2^-21`` of ``1 / W`` (an exhaustive check in the model's self-test), mostly
+below it because of the truncations. When ``U / W`` is an integer ``k`` with
+``|k| < 2048``, ``U rc`` is off by less than 1/1000 texel before the final
+rounding, so ``uq = 256 k`` and the fraction is zero. A zero pose with display
+and render intrinsics that cancel therefore copies the source texel for texel.
 
 Sampling
 ~~~~~~~~
@@ -481,7 +488,7 @@ Coordinate error bound
 Against the exact homography of the decoded inputs, ``uq / 256`` and
 ``vq / 256`` lie within 1/32 texel of the exact source coordinates for every
 front pixel with ``|u|, |v| < 2048``. The reciprocal contributes at most
-``2^-17 * 2048 = 1/64`` texel, the floor to 8 fraction bits 1/256, and the SF
+``2^-21 * 2048 = 1/1024`` texel, the rounding to 8 fraction bits 1/512, and the SF
 chain and the rounding of Gi together stay below 1/256 for the pose range of
 the targets. The comparison against a double-precision reference therefore
 leaves out, and counts, the front pixels whose exact ``u`` lies within 1/32

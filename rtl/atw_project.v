@@ -15,7 +15,7 @@ module atw_project (
     output signed [          23:0] out_vq
 );
 
-  localparam integer LATENCY = 13;
+  localparam integer LATENCY = 15;
   localparam integer ACC_W = `ATW_ACC_W;
   localparam integer COORD_Q_W = 24;
   localparam integer NORM_W = ACC_W - 1;  // magnitude bits of a positive w
@@ -24,15 +24,20 @@ module atw_project (
   localparam integer SEED_W = 16;  // r0
   localparam integer INDEX_W = 8;
   localparam integer ERROR_W = 24;  // e2
-  localparam integer RECIP_W = 25;  // rc
+  localparam integer DEVIATION_W = 16;  // f
+  localparam integer SQUARE_W = 2 * DEVIATION_W;
+  localparam integer TERM_W = 6;  // (f f) >> 23
+  localparam integer TERM_LSB = 23;
+  localparam integer RECIP_W = 24;  // rc
   localparam integer HALF_W = 16;
   localparam integer BYTE_W = 8;
   localparam integer PART_W = SEED_W + BYTE_W;  // seed times one byte
-  localparam integer RECIP_TOP_W = RECIP_W - HALF_W;
-  localparam integer TOP_PART_W = RECIP_TOP_W + BYTE_W;  // top of rc times one byte
+  localparam integer LOW_SUM_W = PART_W + 1;
   localparam integer REMAINDER_W = DIVISOR_W + SEED_W;
-  localparam integer PRODUCT_W = 57;  // bits 72:16 of the 48 x 25 product
+  localparam integer PRODUCT_W = 57;  // bits 71:15 of the 48 x 24 product
   localparam integer SPLIT_W = 21;  // low part of the last add
+  localparam integer HIGH_TOP_W = RECIP_W + HALF_W - SPLIT_W;
+  localparam integer RANGE_W = PRODUCT_W - COORD_Q_W;  // bits that must repeat the sign
   localparam [31:0] TOP_BIT_VALUE = NORM_W - 1;
   localparam [SHIFT_W-1:0] TOP_BIT = TOP_BIT_VALUE[SHIFT_W-1:0];
   localparam signed [COORD_Q_W-1:0] COORD_MAX = {1'b0, {(COORD_Q_W - 1) {1'b1}}};
@@ -205,6 +210,10 @@ module atw_project (
   wire [ERROR_W-1:0] error_next = remainder[REMAINDER_W-1-:ERROR_W];
 
   reg [ERROR_W-1:0] error_5_reg;
+  // e2 stays within 2^14 of 2^23 for every d, so f = e2 - 2^23 is the low half of e2 read as
+  // signed. It gets its own register because it feeds both inputs of the square.
+  (* keep *)
+  reg signed [DEVIATION_W-1:0] deviation_5_reg;
   (* keep *)
   reg [SEED_W-1:0] seed_low_5_reg;
   (* keep *)
@@ -219,6 +228,7 @@ module atw_project (
   always @(posedge clk) begin
     if (enable) begin
       error_5_reg       <= error_next;
+      deviation_5_reg   <= error_next[DEVIATION_W-1:0];
       seed_low_5_reg    <= seed_4_reg;
       seed_middle_5_reg <= seed_4_reg;
       seed_high_5_reg   <= seed_4_reg;
@@ -229,240 +239,361 @@ module atw_project (
     end
   end
 
-  // STAGE 6: R0 E2 AS ONE PARTIAL PRODUCT PER BYTE OF E2
-  // Bits 7:0 of the lowest product are final bits of r0 e2 below rc and are dropped here.
+  // STAGE 6: R0 E2 AS ONE PARTIAL PRODUCT PER BYTE OF E2, AND F F
+  // f f is at most 2^28, so (f f) >> 23 is bits 28:23 of the square.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ PART_W-1:0] c_low = error_5_reg[BYTE_W-1:0] * seed_low_5_reg;
+  wire signed [SQUARE_W-1:0] square = deviation_5_reg * deviation_5_reg;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [ SEED_W-1:0] c_low_6_reg;  // bits 23:8 of the low product
-  reg  [ PART_W-1:0] c_middle_6_reg;
-  reg  [ PART_W-1:0] c_high_6_reg;
-  reg  [SHIFT_W-1:0] top_bit_6_reg;
-  reg                front_6_reg;
-  reg  [  ACC_W-1:0] u_6_reg;
-  reg  [  ACC_W-1:0] v_6_reg;
+  reg         [  PART_W-1:0] c_low_6_reg;
+  reg         [  PART_W-1:0] c_middle_6_reg;
+  reg         [  PART_W-1:0] c_high_6_reg;
+  (* keep *)
+  reg         [  TERM_W-1:0] term_low_6_reg;  // (f f) >> 23, times r0 bits 7:0
+  (* keep *)
+  reg         [  TERM_W-1:0] term_high_6_reg;  // the same, times r0 bits 15:8
+  reg         [  SEED_W-1:0] seed_6_reg;
+  reg         [ SHIFT_W-1:0] top_bit_6_reg;
+  reg                        front_6_reg;
+  reg         [   ACC_W-1:0] u_6_reg;
+  reg         [   ACC_W-1:0] v_6_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      c_low_6_reg    <= c_low[PART_W-1:BYTE_W];
-      c_middle_6_reg <= error_5_reg[2*BYTE_W-1:BYTE_W] * seed_middle_5_reg;
-      c_high_6_reg   <= error_5_reg[ERROR_W-1:2*BYTE_W] * seed_high_5_reg;
-      top_bit_6_reg  <= top_bit_5_reg;
-      front_6_reg    <= front_5_reg;
-      u_6_reg        <= u_5_reg;
-      v_6_reg        <= v_5_reg;
+      c_low_6_reg     <= error_5_reg[BYTE_W-1:0] * seed_low_5_reg;
+      c_middle_6_reg  <= error_5_reg[2*BYTE_W-1:BYTE_W] * seed_middle_5_reg;
+      c_high_6_reg    <= error_5_reg[ERROR_W-1:2*BYTE_W] * seed_high_5_reg;
+      term_low_6_reg  <= square[TERM_LSB+:TERM_W];
+      term_high_6_reg <= square[TERM_LSB+:TERM_W];
+      seed_6_reg      <= seed_low_5_reg;
+      top_bit_6_reg   <= top_bit_5_reg;
+      front_6_reg     <= front_5_reg;
+      u_6_reg         <= u_5_reg;
+      v_6_reg         <= v_5_reg;
     end
   end
 
-  // STAGE 7: RC = (R0 E2) >>> 15
-  // rc and the coordinates are registered per axis in gen_axis below.
+  // STAGE 7: LOW PRODUCT PLUS R0 TIMES THE SECOND-ORDER TERM
+  // r0 e3 = r0 e2 + r0 ((f f) >> 23), and the second product is below 2^22, so it joins the
+  // lowest partial product of r0 e2 here. Bits 7:0 of that sum are final bits of r0 e3 below rc.
+  // Each byte of r0 takes its own copy of the term, because the fan-out of a single copy made
+  // this the slowest path of the stage.
+  wire [BYTE_W+TERM_W-1:0] correction_low = seed_6_reg[BYTE_W-1:0] * term_low_6_reg;
+  wire [BYTE_W+TERM_W-1:0] correction_high = seed_6_reg[SEED_W-1:BYTE_W] * term_high_6_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*HALF_W-1:0] recip_sum = {16'd0, c_low_6_reg} + {8'd0, c_middle_6_reg} +
-      {c_high_6_reg, 8'd0};  // r0 e2 from bit 8
+  wire [LOW_SUM_W-1:0] low_sum = {1'b0, c_low_6_reg} + {3'd0, correction_high, 8'd0} +
+      {11'd0, correction_low};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [RECIP_W-1:0] recip = recip_sum[2*HALF_W-1-:RECIP_W];
 
+  reg [LOW_SUM_W-BYTE_W-1:0] low_7_reg;  // bits 24:8 of the low sum
+  reg [PART_W-1:0] c_middle_7_reg;
+  reg [PART_W-1:0] c_high_7_reg;
   reg [SHIFT_W-1:0] top_bit_7_reg;
   reg front_7_reg;
+  reg [ACC_W-1:0] u_7_reg;
+  reg [ACC_W-1:0] v_7_reg;
 
   always @(posedge clk) begin
     if (enable) begin
-      top_bit_7_reg <= top_bit_6_reg;
-      front_7_reg   <= front_6_reg;
+      low_7_reg      <= low_sum[LOW_SUM_W-1:BYTE_W];
+      c_middle_7_reg <= c_middle_6_reg;
+      c_high_7_reg   <= c_high_6_reg;
+      top_bit_7_reg  <= top_bit_6_reg;
+      front_7_reg    <= front_6_reg;
+      u_7_reg        <= u_6_reg;
+      v_7_reg        <= v_6_reg;
     end
   end
 
-  // SHIFT AND FRONT FOR STAGES 8 TO 12
-  reg     [SHIFT_W-1:0] top_bit_tail_reg[8:12];
-  reg                   front_tail_reg  [8:12];
+  // STAGE 8: RC = (R0 E3) >>> 15
+  // rc is below 2^24 for every d, so bit 39 of r0 e3 is always clear and rc fits 24 bits. rc and
+  // the coordinates are registered per axis in gen_axis below.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*HALF_W-1:0] recip_sum = {15'd0, low_7_reg} + {8'd0, c_middle_7_reg} +
+      {c_high_7_reg, 8'd0};  // r0 e3 from bit 8
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RECIP_W-1:0] recip = recip_sum[2*HALF_W-2-:RECIP_W];
+
+  reg [SHIFT_W-1:0] top_bit_8_reg;
+  reg front_8_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      top_bit_8_reg <= top_bit_7_reg;
+      front_8_reg   <= front_7_reg;
+    end
+  end
+
+  // SHIFT AND FRONT FOR STAGES 9 TO 13
+  reg     [SHIFT_W-1:0] top_bit_tail_reg[9:13];
+  reg                   front_tail_reg  [9:13];
   integer               stage;
 
   always @(posedge clk) begin
     if (enable) begin
-      top_bit_tail_reg[8] <= top_bit_7_reg;
-      front_tail_reg[8]   <= front_7_reg;
-      for (stage = 9; stage <= 12; stage = stage + 1) begin
+      top_bit_tail_reg[9] <= top_bit_8_reg;
+      front_tail_reg[9]   <= front_8_reg;
+      for (stage = 10; stage <= 13; stage = stage + 1) begin
         top_bit_tail_reg[stage] <= top_bit_tail_reg[stage-1];
         front_tail_reg[stage]   <= front_tail_reg[stage-1];
       end
     end
   end
 
+  // FRONT FOR STAGES 14 AND 15
+  reg front_14_reg;
+  reg front_15_reg;
+
+  always @(posedge clk) begin
+    if (enable) begin
+      front_14_reg <= front_tail_reg[13];
+      front_15_reg <= front_14_reg;
+    end
+  end
+
   // U AND V TIMES RC
+  // A 16-bit part of the coordinate times one byte of rc, from one product per byte of the part,
+  // each taking its own copy of the byte of rc.
+  function [PART_W-1:0] part_times_byte;
+    input [HALF_W-1:0] part_value;
+    input [BYTE_W-1:0] low_recip;  // times bits 7:0 of the part
+    input [BYTE_W-1:0] high_recip;  // times bits 15:8 of the part
+    reg [HALF_W-1:0] low_product;
+    reg [HALF_W-1:0] high_product;
+    begin
+      low_product = part_value[BYTE_W-1:0] * low_recip;
+      high_product = part_value[HALF_W-1:BYTE_W] * high_recip;
+      part_times_byte = {high_product, {BYTE_W{1'b0}}} + {{BYTE_W{1'b0}}, low_product};
+    end
+  endfunction
+
+  // The same for the signed top part.
+  function signed [PART_W:0] top_part_times_byte;
+    input [HALF_W-1:0] part_value;
+    input [BYTE_W-1:0] low_recip;
+    input [BYTE_W-1:0] high_recip;
+    reg [HALF_W-1:0] low_product;
+    reg signed [HALF_W:0] high_product;
+    begin
+      low_product = part_value[BYTE_W-1:0] * low_recip;
+      high_product = $signed(part_value[HALF_W-1:BYTE_W]) * $signed({1'b0, high_recip});
+      top_part_times_byte = {high_product, {BYTE_W{1'b0}}} + {{(BYTE_W + 1) {1'b0}}, low_product};
+    end
+  endfunction
+
   wire [ACC_W-1:0] coordinate[0:1];
   wire [COORD_Q_W-1:0] projected[0:1];
 
-  assign coordinate[0] = u_6_reg;
-  assign coordinate[1] = v_6_reg;
+  assign coordinate[0] = u_7_reg;
+  assign coordinate[1] = v_7_reg;
 
   genvar axis;
   generate
     for (axis = 0; axis < 2; axis = axis + 1) begin : gen_axis
-      // Stage 7: one copy of rc per part of the coordinate, with a second copy of its top bits
-      // for the upper bytes of parts 0 and 1, and one copy of the coordinate per slice of rc, so
-      // that every operand flop drives a single multiplier.
+      // Stage 8: one copy of the coordinate per byte of rc, and one copy of rc per byte of the
+      // coordinate, so that every rc flop drives eight bit columns of a single product. With one
+      // copy of rc per 16-bit part, that fan-out made the slowest path of the stage.
       (* keep *)
-      reg [ACC_W-1:0] coordinate_low_7_reg;  // times rc bits 7:0
+      reg [  ACC_W-1:0] coordinate_low_8_reg;  // times rc bits 7:0
       (* keep *)
-      reg [ACC_W-1:0] coordinate_middle_7_reg;  // times rc bits 15:8
+      reg [  ACC_W-1:0] coordinate_middle_8_reg;  // times rc bits 15:8
       (* keep *)
-      reg [ACC_W-1:0] coordinate_high_7_reg;  // times rc bits 24:16
+      reg [  ACC_W-1:0] coordinate_high_8_reg;  // times rc bits 23:16
       (* keep *)
-      reg [RECIP_W-1:0] recip_part_0_7_reg;
+      reg [RECIP_W-1:0] recip_copy_0_8_reg;  // times coordinate bits 7:0
       (* keep *)
-      reg [RECIP_W-1:0] recip_part_1_7_reg;
+      reg [RECIP_W-1:0] recip_copy_1_8_reg;  // times coordinate bits 15:8
       (* keep *)
-      reg [RECIP_W-1:0] recip_part_2_7_reg;
+      reg [RECIP_W-1:0] recip_copy_2_8_reg;
       (* keep *)
-      reg [RECIP_TOP_W-1:0] recip_top_part_0_7_reg;
+      reg [RECIP_W-1:0] recip_copy_3_8_reg;
       (* keep *)
-      reg [RECIP_TOP_W-1:0] recip_top_part_1_7_reg;
+      reg [RECIP_W-1:0] recip_copy_4_8_reg;
+      (* keep *)
+      reg [RECIP_W-1:0] recip_copy_5_8_reg;  // times coordinate bits 47:40
 
       always @(posedge clk) begin
         if (enable) begin
-          coordinate_low_7_reg    <= coordinate[axis];
-          coordinate_middle_7_reg <= coordinate[axis];
-          coordinate_high_7_reg   <= coordinate[axis];
-          recip_part_0_7_reg      <= recip;
-          recip_part_1_7_reg      <= recip;
-          recip_part_2_7_reg      <= recip;
-          recip_top_part_0_7_reg  <= recip[RECIP_W-1:HALF_W];
-          recip_top_part_1_7_reg  <= recip[RECIP_W-1:HALF_W];
+          coordinate_low_8_reg    <= coordinate[axis];
+          coordinate_middle_8_reg <= coordinate[axis];
+          coordinate_high_8_reg   <= coordinate[axis];
+          recip_copy_0_8_reg      <= recip;
+          recip_copy_1_8_reg      <= recip;
+          recip_copy_2_8_reg      <= recip;
+          recip_copy_3_8_reg      <= recip;
+          recip_copy_4_8_reg      <= recip;
+          recip_copy_5_8_reg      <= recip;
         end
       end
 
-      wire [HALF_W-1:0] part_0_low = coordinate_low_7_reg[HALF_W-1:0];
-      wire [HALF_W-1:0] part_1_low = coordinate_low_7_reg[2*HALF_W-1:HALF_W];
-      wire signed [HALF_W-1:0] part_2_low = coordinate_low_7_reg[ACC_W-1:2*HALF_W];
-      wire [HALF_W-1:0] part_0_middle = coordinate_middle_7_reg[HALF_W-1:0];
-      wire [HALF_W-1:0] part_1_middle = coordinate_middle_7_reg[2*HALF_W-1:HALF_W];
-      wire signed [HALF_W-1:0] part_2_middle = coordinate_middle_7_reg[ACC_W-1:2*HALF_W];
-      wire [HALF_W-1:0] part_0_high = coordinate_high_7_reg[HALF_W-1:0];
-      wire [HALF_W-1:0] part_1_high = coordinate_high_7_reg[2*HALF_W-1:HALF_W];
-      wire signed [HALF_W-1:0] part_2_high = coordinate_high_7_reg[ACC_W-1:2*HALF_W];
-      wire [BYTE_W-1:0] recip_0_part_0 = recip_part_0_7_reg[BYTE_W-1:0];
-      wire [BYTE_W-1:0] recip_1_part_0 = recip_part_0_7_reg[HALF_W-1:BYTE_W];
-      wire [RECIP_TOP_W-1:0] recip_2_part_0 = recip_part_0_7_reg[RECIP_W-1:HALF_W];
-      wire [BYTE_W-1:0] recip_0_part_1 = recip_part_1_7_reg[BYTE_W-1:0];
-      wire [BYTE_W-1:0] recip_1_part_1 = recip_part_1_7_reg[HALF_W-1:BYTE_W];
-      wire [RECIP_TOP_W-1:0] recip_2_part_1 = recip_part_1_7_reg[RECIP_W-1:HALF_W];
-      wire [BYTE_W-1:0] recip_0_part_2 = recip_part_2_7_reg[BYTE_W-1:0];
-      wire [BYTE_W-1:0] recip_1_part_2 = recip_part_2_7_reg[HALF_W-1:BYTE_W];
-      wire [RECIP_TOP_W-1:0] recip_2_part_2 = recip_part_2_7_reg[RECIP_W-1:HALF_W];
+      wire [HALF_W-1:0] part_0_low = coordinate_low_8_reg[HALF_W-1:0];
+      wire [HALF_W-1:0] part_1_low = coordinate_low_8_reg[2*HALF_W-1:HALF_W];
+      wire [HALF_W-1:0] part_2_low = coordinate_low_8_reg[ACC_W-1:2*HALF_W];
+      wire [HALF_W-1:0] part_0_middle = coordinate_middle_8_reg[HALF_W-1:0];
+      wire [HALF_W-1:0] part_1_middle = coordinate_middle_8_reg[2*HALF_W-1:HALF_W];
+      wire [HALF_W-1:0] part_2_middle = coordinate_middle_8_reg[ACC_W-1:2*HALF_W];
+      wire [HALF_W-1:0] part_0_high = coordinate_high_8_reg[HALF_W-1:0];
+      wire [HALF_W-1:0] part_1_high = coordinate_high_8_reg[2*HALF_W-1:HALF_W];
+      wire [HALF_W-1:0] part_2_high = coordinate_high_8_reg[ACC_W-1:2*HALF_W];
 
-      // Stage 8: eleven partial products
-      // Parts 0 and 1 take each byte of rc and their own bytes times its top bits, part 2 takes
-      // each of the three slices of rc.
+      // Stage 9: nine partial products, one per part of the coordinate and byte of rc
       // Bits 7:0 of the lowest product sit below every other product and carry nowhere.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [PART_W-1:0] pp_00 = part_0_low * recip_0_part_0;
+      wire [PART_W-1:0] pp_00 = part_times_byte(
+          part_0_low, recip_copy_0_8_reg[BYTE_W-1:0], recip_copy_1_8_reg[BYTE_W-1:0]
+      );
       /* verilator lint_on UNUSEDSIGNAL */
 
       reg [HALF_W-1:0] pp_00_reg;  // bits 23:8
       reg [PART_W-1:0] pp_01_reg;
-      reg [TOP_PART_W-1:0] pp_02_reg;
-      reg [TOP_PART_W-1:0] pp_03_reg;
+      reg [PART_W-1:0] pp_02_reg;
       reg [PART_W-1:0] pp_10_reg;
       reg [PART_W-1:0] pp_11_reg;
-      reg [TOP_PART_W-1:0] pp_12_reg;
-      reg [TOP_PART_W-1:0] pp_13_reg;
+      reg [PART_W-1:0] pp_12_reg;
       reg signed [PART_W:0] pp_20_reg;
       reg signed [PART_W:0] pp_21_reg;
-      reg signed [RECIP_W-1:0] pp_22_reg;
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg signed [PART_W:0] pp_22_reg;  // only bits 23:0 reach the product
+      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (enable) begin
           pp_00_reg <= pp_00[PART_W-1:BYTE_W];
-          pp_01_reg <= part_0_middle * recip_1_part_0;
-          pp_02_reg <= part_0_high[BYTE_W-1:0] * recip_2_part_0;
-          pp_03_reg <= part_0_high[HALF_W-1:BYTE_W] * recip_top_part_0_7_reg;
-          pp_10_reg <= part_1_low * recip_0_part_1;
-          pp_11_reg <= part_1_middle * recip_1_part_1;
-          pp_12_reg <= part_1_high[BYTE_W-1:0] * recip_2_part_1;
-          pp_13_reg <= part_1_high[HALF_W-1:BYTE_W] * recip_top_part_1_7_reg;
-          pp_20_reg <= part_2_low * $signed({1'b0, recip_0_part_2});
-          pp_21_reg <= part_2_middle * $signed({1'b0, recip_1_part_2});
-          pp_22_reg <= part_2_high * $signed({1'b0, recip_2_part_2});
+          pp_01_reg <= part_times_byte(
+              part_0_middle,
+              recip_copy_0_8_reg[HALF_W-1:BYTE_W],
+              recip_copy_1_8_reg[HALF_W-1:BYTE_W]
+          );
+          pp_02_reg <= part_times_byte(
+              part_0_high,
+              recip_copy_0_8_reg[RECIP_W-1:HALF_W],
+              recip_copy_1_8_reg[RECIP_W-1:HALF_W]
+          );
+          pp_10_reg <= part_times_byte(
+              part_1_low, recip_copy_2_8_reg[BYTE_W-1:0], recip_copy_3_8_reg[BYTE_W-1:0]
+          );
+          pp_11_reg <= part_times_byte(
+              part_1_middle,
+              recip_copy_2_8_reg[HALF_W-1:BYTE_W],
+              recip_copy_3_8_reg[HALF_W-1:BYTE_W]
+          );
+          pp_12_reg <= part_times_byte(
+              part_1_high,
+              recip_copy_2_8_reg[RECIP_W-1:HALF_W],
+              recip_copy_3_8_reg[RECIP_W-1:HALF_W]
+          );
+          pp_20_reg <= top_part_times_byte(
+              part_2_low, recip_copy_4_8_reg[BYTE_W-1:0], recip_copy_5_8_reg[BYTE_W-1:0]
+          );
+          pp_21_reg <= top_part_times_byte(
+              part_2_middle,
+              recip_copy_4_8_reg[HALF_W-1:BYTE_W],
+              recip_copy_5_8_reg[HALF_W-1:BYTE_W]
+          );
+          pp_22_reg <= top_part_times_byte(
+              part_2_high,
+              recip_copy_4_8_reg[RECIP_W-1:HALF_W],
+              recip_copy_5_8_reg[RECIP_W-1:HALF_W]
+          );
         end
       end
 
-      // Stage 9: sums at weights 2^8, 2^16 and 2^32
-      // Bits 7:0 of the sum at 2^8 are final, so only its carry moves on.
+      // Stage 10: sums at weights 2^8, 2^16 and 2^32
+      // Bits 7:0 of the sum at 2^8 are final, and only bit 7 and the carry move on.
       /* verilator lint_off UNUSEDSIGNAL */
-      reg [HALF_W+BYTE_W:0] sum_8_9_reg;
+      reg [HALF_W+BYTE_W:0] sum_8_10_reg;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [2*HALF_W:0] sum_16_9_reg;
-      reg signed [2*HALF_W+1:0] sum_32_9_reg;
-      reg signed [RECIP_W-1:0] sum_48_9_reg;
+      reg [2*HALF_W:0] sum_16_10_reg;
+      reg signed [2*HALF_W+1:0] sum_32_10_reg;
+      reg [RECIP_W-1:0] sum_48_10_reg;  // modulo 2^24
 
       always @(posedge clk) begin
         if (enable) begin
-          sum_8_9_reg <= {9'd0, pp_00_reg} + {1'b0, pp_01_reg};
-          sum_16_9_reg <= {16'd0, pp_02_reg} + {8'd0, pp_03_reg, 8'd0} + {9'd0, pp_10_reg} +
-              {1'b0, pp_11_reg, 8'd0};
-          sum_32_9_reg <= {17'd0, pp_12_reg} + {9'd0, pp_13_reg, 8'd0} +
-              {{9{pp_20_reg[PART_W]}}, pp_20_reg} + {pp_21_reg[PART_W], pp_21_reg, 8'd0};
-          sum_48_9_reg <= pp_22_reg;
+          sum_8_10_reg <= {9'd0, pp_00_reg} + {1'b0, pp_01_reg};
+          sum_16_10_reg <= {9'd0, pp_02_reg} + {9'd0, pp_10_reg} + {1'b0, pp_11_reg, 8'd0};
+          sum_32_10_reg <= {10'd0, pp_12_reg} + {{9{pp_20_reg[PART_W]}}, pp_20_reg} +
+              {pp_21_reg[PART_W], pp_21_reg, 8'd0};
+          sum_48_10_reg <= pp_22_reg[RECIP_W-1:0];
         end
       end
 
-      // Stage 10: one word from bit 16 and one from bit 32
-      wire [2*HALF_W+1:0] low_upper = {17'd0, sum_8_9_reg[HALF_W+BYTE_W:BYTE_W]} +
-          {1'b0, sum_16_9_reg};
-      wire [RECIP_W-1:0] high_upper = {{(RECIP_W - HALF_W - 2) {sum_32_9_reg[2*HALF_W+1]}},
-                                       sum_32_9_reg[2*HALF_W+1:HALF_W]} + sum_48_9_reg;
+      // Stage 11: one word from bit 16 and one from bit 32
+      wire [2*HALF_W+1:0] low_upper = {17'd0, sum_8_10_reg[HALF_W+BYTE_W:BYTE_W]} +
+          {1'b0, sum_16_10_reg};
+      wire [RECIP_W-1:0] high_upper = {{(RECIP_W - HALF_W - 2) {sum_32_10_reg[2*HALF_W+1]}},
+                                       sum_32_10_reg[2*HALF_W+1:HALF_W]} + sum_48_10_reg;
 
-      reg [2*HALF_W+1:0] low_upper_10_reg;  // product bits 49:16 without the high word
-      reg [RECIP_W+HALF_W-1:0] high_10_reg;  // added at bit 32, modulo 2^41
+      reg [2*HALF_W+1:0] low_upper_11_reg;  // product bits 49:16 without the high word
+      reg [RECIP_W+HALF_W-1:0] high_11_reg;  // added at bit 32, modulo 2^40
+      reg round_11_reg;  // product bit 15
 
       always @(posedge clk) begin
         if (enable) begin
-          low_upper_10_reg <= low_upper;
-          high_10_reg      <= {high_upper, sum_32_9_reg[HALF_W-1:0]};
+          low_upper_11_reg <= low_upper;
+          high_11_reg      <= {high_upper, sum_32_10_reg[HALF_W-1:0]};
+          round_11_reg     <= sum_8_10_reg[BYTE_W-1];
         end
       end
 
-      // Stage 11: low part of the last add
-      reg [SPLIT_W:0] final_low_11_reg;
-      reg [RECIP_W+HALF_W-SPLIT_W-1:0] high_top_11_reg;
-      reg [HALF_W-1:0] product_low_11_reg;
+      // Stage 12: low part of the last add
+      reg [SPLIT_W:0] final_low_12_reg;
+      reg [HIGH_TOP_W-1:0] high_top_12_reg;
+      reg [HALF_W:0] product_low_12_reg;  // product bits 31:15
 
       always @(posedge clk) begin
         if (enable) begin
-          final_low_11_reg <= {4'd0, low_upper_10_reg[2*HALF_W+1:HALF_W]} +
-              {1'b0, high_10_reg[SPLIT_W-1:0]};
-          high_top_11_reg <= high_10_reg[RECIP_W+HALF_W-1:SPLIT_W];
-          product_low_11_reg <= low_upper_10_reg[HALF_W-1:0];
+          final_low_12_reg <= {4'd0, low_upper_11_reg[2*HALF_W+1:HALF_W]} +
+              {1'b0, high_11_reg[SPLIT_W-1:0]};
+          high_top_12_reg <= high_11_reg[RECIP_W+HALF_W-1:SPLIT_W];
+          product_low_12_reg <= {low_upper_11_reg[HALF_W-1:0], round_11_reg};
         end
       end
 
-      // Stage 12: high part of the last add
-      wire [RECIP_W+HALF_W-SPLIT_W-1:0] final_high = high_top_11_reg +
-          {{(RECIP_W + HALF_W - SPLIT_W - 1) {1'b0}}, final_low_11_reg[SPLIT_W]};
+      // Stage 13: high part of the last add
+      wire [HIGH_TOP_W-1:0] final_high = high_top_12_reg +
+          {{(HIGH_TOP_W - 1) {1'b0}}, final_low_12_reg[SPLIT_W]};
 
-      reg signed [PRODUCT_W-1:0] product_12_reg;
+      reg signed [PRODUCT_W-1:0] product_13_reg;
 
       always @(posedge clk) begin
         if (enable) begin
-          product_12_reg <= {final_high, final_low_11_reg[SPLIT_W-1:0], product_low_11_reg};
+          product_13_reg <= {final_high, final_low_12_reg[SPLIT_W-1:0], product_low_12_reg};
         end
       end
 
-      // Stage 13: shift to 8 fraction bits and saturate
-      wire signed [PRODUCT_W-1:0] shifted = product_12_reg >>> top_bit_tail_reg[12];
-      wire all_zero = (shifted[PRODUCT_W-1:COORD_Q_W-1] == {(PRODUCT_W - COORD_Q_W + 1) {1'b0}});
-      wire all_one = (shifted[PRODUCT_W-1:COORD_Q_W-1] == {(PRODUCT_W - COORD_Q_W + 1) {1'b1}});
+      // Stage 14: shift to 9 fraction bits and test the range
+      // Bit 0 of the shifted value is the half that rounds, and the rest must fit 24 bits.
+      wire signed [PRODUCT_W-1:0] shifted = product_13_reg >>> top_bit_tail_reg[13];
+      wire all_zero = (shifted[PRODUCT_W-1:COORD_Q_W] == {RANGE_W{1'b0}});
+      wire all_one = (shifted[PRODUCT_W-1:COORD_Q_W] == {RANGE_W{1'b1}});
+
+      reg in_range_14_reg;
+      reg negative_14_reg;
+      reg [COORD_Q_W:0] fine_14_reg;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          in_range_14_reg <= all_zero || all_one;
+          negative_14_reg <= shifted[PRODUCT_W-1];
+          fine_14_reg     <= shifted[COORD_Q_W:0];
+        end
+      end
+
+      // Stage 15: round half up and saturate
+      // Rounding up can only carry the largest positive value out of range.
+      wire [COORD_Q_W:0] rounded = {fine_14_reg[COORD_Q_W], fine_14_reg[COORD_Q_W:1]} +
+          {{COORD_Q_W{1'b0}}, fine_14_reg[0]};
+      wire overflow = rounded[COORD_Q_W] != rounded[COORD_Q_W-1];
 
       reg [COORD_Q_W-1:0] result_reg;
 
       always @(posedge clk) begin
         if (enable) begin
-          if (!front_tail_reg[12]) begin
+          if (!front_14_reg) begin
             result_reg <= {COORD_Q_W{1'b0}};
-          end else if (all_zero || all_one) begin
-            result_reg <= shifted[COORD_Q_W-1:0];
-          end else if (shifted[PRODUCT_W-1]) begin
+          end else if (in_range_14_reg && !overflow) begin
+            result_reg <= rounded[COORD_Q_W-1:0];
+          end else if (negative_14_reg) begin
             result_reg <= COORD_MIN;
           end else begin
             result_reg <= COORD_MAX;
@@ -474,17 +605,9 @@ module atw_project (
     end
   endgenerate
 
-  reg front_13_reg;
-
-  always @(posedge clk) begin
-    if (enable) begin
-      front_13_reg <= front_tail_reg[12];
-    end
-  end
-
   // OUTPUTS
   assign out_valid = valid_reg[LATENCY-1];
-  assign out_front = front_13_reg;
+  assign out_front = front_15_reg;
   assign out_uq    = projected[0];
   assign out_vq    = projected[1];
 

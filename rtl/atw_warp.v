@@ -51,7 +51,7 @@ module atw_warp (
   localparam integer COORD_W = `ATW_COORD_W;
   localparam integer FRAC_W = `ATW_FRAC_W;
   localparam integer COORD_Q_W = 24;  // projected coordinate, 8 fraction bits
-  localparam integer PROJECT_LATENCY = 13;  // must equal the latency of atw_project
+  localparam integer PROJECT_LATENCY = 15;  // must equal the latency of atw_project
   localparam integer DESC_W = 1 + `ATW_BAND_W + `ATW_TILE_W + 2 + 2 + 2 + 5 + `ATW_G_W;
   localparam integer SIDE_W = 1 + `ATW_BAND_W + `ATW_TILE_W + 5 + 5 + 3 + 2 + 2;
   localparam integer PAIR_W = 1 + `ATW_BAND_W + `ATW_TILE_W + 5 + 5 + 3 + 4 +

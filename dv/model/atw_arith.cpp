@@ -247,7 +247,9 @@ Reciprocal reciprocal(int64_t w) {
   int64_t p = out.d * r0;
   int64_t e1 = (int64_t(1) << 40) - p;
   int64_t e2 = e1 >> 16;
-  out.rc = (r0 * e2) >> 15;
+  int64_t f = e2 - (int64_t(1) << 23);
+  int64_t e3 = e2 + ((f * f) >> 23);
+  out.rc = (r0 * e3) >> 15;
   return out;
 }
 
@@ -259,9 +261,9 @@ Projection project(int64_t u, int64_t v, int64_t w) {
   out.front = w > 0;
   if (!out.front) return out;
   Reciprocal rec = reciprocal(w);
-  int shift = 62 - rec.z;
-  out.uq = sat24((int128(u) * rec.rc) >> shift);
-  out.vq = sat24((int128(v) * rec.rc) >> shift);
+  int shift = 61 - rec.z;
+  out.uq = sat24(((int128(u) * rec.rc >> shift) + 1) >> 1);
+  out.vq = sat24(((int128(v) * rec.rc >> shift) + 1) >> 1);
   return out;
 }
 

@@ -207,12 +207,16 @@ Projection reference_project(int64_t u, int64_t v, int64_t w) {
   int128 r0 = ((int128(1) << 26) + 513 + 2 * index) / (1026 + 4 * index);
   int128 e1 = (int128(1) << 40) - d * r0;
   int128 e2 = e1 >= 0 ? e1 / 65536 : -((-e1 + 65535) / 65536);
-  int128 rc = r0 * e2 / 32768;  // both factors positive
+  int128 f = e2 - 8388608;
+  int128 e3 = e2 + f * f / 8388608;
+  int128 rc = r0 * e3 / 32768;  // both factors positive
+  auto floor_divide = [](int128 x, int128 divisor) {
+    int128 quotient = x / divisor;
+    return (x % divisor != 0 && x < 0) ? quotient - 1 : quotient;
+  };
   auto scale = [&](int64_t x) {
-    int128 product = int128(x) * rc;
-    int128 divisor = int128(1) << (62 - z);
-    int128 quotient = product / divisor;
-    if (product % divisor != 0 && product < 0) quotient -= 1;
+    int128 half_units = floor_divide(int128(x) * rc, int128(1) << (61 - z));
+    int128 quotient = floor_divide(half_units + 1, 2);
     if (quotient > (1 << 23) - 1) quotient = (1 << 23) - 1;
     if (quotient < -(1 << 23)) quotient = -(1 << 23);
     return int32_t(quotient);
@@ -237,26 +241,54 @@ void test_projection(Tally& tally, std::mt19937_64& rng) {
               format("T[0] %u, T[255] %u", table[0], table[255]));
   tally.check(rounded, "seed table equals the rounding of 2^25 / (513 + 2 i)");
 
-  // Every 24-bit d, with the 23 bits that d drops at either end
-  double worst = 0;
-  bool below_2_25 = true;
+  // Every 24-bit d, at both ends of the W range that shares it
+  int128 worst_gap = 0;
+  int64_t worst_d = 0;
+  Failure rc_failures;
+  const int128 one = int128(1) << 70;
   for (int64_t d = int64_t(1) << 23; d < (int64_t(1) << 24); ++d) {
     Reciprocal rec = reciprocal(d << 23);
-    if (rec.rc >= (int64_t(1) << 25)) below_2_25 = false;
-    long double value = std::ldexp((long double)rec.rc, -70);
-    long double low = value * (long double)(d << 23) - 1;
-    long double high = value * (long double)((d + 1) << 23) - 1;
-    worst = std::max<double>(worst, std::max(std::fabs(double(low)), std::fabs(double(high))));
+    if (rec.z != 0 || rec.d != d || rec.rc < (int64_t(1) << 23) || rec.rc >= (int64_t(1) << 24))
+      rc_failures.add(format("d %lld: z %d, rc %lld", (long long)d, rec.z, (long long)rec.rc));
+    for (int64_t wn : {d << 23, (d << 23) + (int64_t(1) << 23) - 1}) {
+      int128 gap = int128(rec.rc) * wn - one;
+      if (gap < 0) gap = -gap;
+      if (gap > worst_gap) {
+        worst_gap = gap;
+        worst_d = d;
+      }
+    }
   }
-  std::printf("INFO reciprocal: worst relative error %.3e (2^%.2f) over every d\n", worst,
-              std::log2(worst));
-  tally.check(worst < std::ldexp(1.0, -17), "reciprocal relative error below 2^-17",
-              format("%.3e", worst));
-  tally.check(below_2_25, "reciprocal rc below 2^25");
+  double worst = std::ldexp(double(worst_gap), -70);
+  std::printf("INFO reciprocal: worst relative error %.3e (2^%.2f) at d %lld\n", worst,
+              std::log2(worst), (long long)worst_d);
+  tally.check(worst_gap <= (int128(1) << 49), "reciprocal within 2^-21 of 1/W for every d",
+              format("%.3e at d %lld", worst, (long long)worst_d));
+  tally.check(rc_failures.count == 0, "reciprocal rc in [2^23, 2^24) for every d", rc_failures.detail());
+
+  // Integer coordinates come out exact while k W fits in 48 bits
+  Failure integer_failures;
+  unsigned integer_cases = 0;
+  for (int lead = 0; lead < 36; ++lead)
+    for (int draw = 0; draw < 48; ++draw) {
+      int64_t w = int64_t(1) << lead;
+      if (draw == 1) w = (int64_t(2) << lead) - 1;
+      if (draw >= 2) w |= int64_t(rng() & ((uint64_t(1) << lead) - 1));
+      for (int64_t k = -2047; k <= 2047; ++k) {
+        int64_t j = (k * 1237 + draw * 71) % 2048;
+        Projection p = project(k * w, j * w, w);
+        integer_cases++;
+        if (!p.front || p.uq != 256 * k || p.vq != 256 * j)
+          integer_failures.add(format("k %lld j %lld W %lld: uq %d vq %d", (long long)k,
+                                      (long long)j, (long long)w, p.uq, p.vq));
+      }
+    }
+  tally.check(integer_failures.count == 0 && integer_cases > 7000000,
+              "project(k W, j W, W) gives 256 k and 256 j for |k|, |j| < 2048",
+              integer_failures.detail());
 
   // project against division
   Failure failures;
-  double worst_error = 0;
   for (int k = 0; k < 1000000; ++k) {
     int lead = int(rng() % 47);
     int64_t w = (int64_t(1) << lead) | int64_t(rng() & ((uint64_t(1) << lead) - 1));
@@ -276,15 +308,13 @@ void test_projection(Tally& tally, std::mt19937_64& rng) {
     if (std::fabs(exact_u) >= 32767 || std::fabs(exact_v) >= 32767) continue;
     long double error_u = std::fabs(p.uq / 256.0L - exact_u);
     long double error_v = std::fabs(p.vq / 256.0L - exact_v);
-    long double bound_u = std::ldexp(1.0L, -17) * std::fabs(exact_u) + 1.0L / 256;
-    long double bound_v = std::ldexp(1.0L, -17) * std::fabs(exact_v) + 1.0L / 256;
-    worst_error = std::max<double>(worst_error, double(std::max(error_u - bound_u + 1.0L / 256,
-                                                                error_v - bound_v + 1.0L / 256)));
+    long double bound_u = std::ldexp(1.0L, -21) * std::fabs(exact_u) + 1.0L / 512;
+    long double bound_v = std::ldexp(1.0L, -21) * std::fabs(exact_v) + 1.0L / 512;
     if (error_u > bound_u || error_v > bound_v)
       failures.add(format("U %lld V %lld W %lld: uq %d vq %d", (long long)u, (long long)v,
                           (long long)w, p.uq, p.vq));
   }
-  tally.check(failures.count == 0, "project within 2^-17 relative plus 1/256 of U/W",
+  tally.check(failures.count == 0, "project within 2^-21 relative plus 1/512 of U/W",
               failures.detail());
 
   Failure exact_failures;
@@ -963,8 +993,8 @@ void test_render(Tally& tally, std::mt19937_64& rng) {
   tally.check(tail_poisoned == 2 && tail_failed.read_error, "padded record burst poisons its two tiles");
 }
 
-// Identity map, for information: the Newton step lands just below integer coordinates
-void report_identity(Tally& tally) {
+// IDENTITY MAP
+void test_identity(Tally& tally) {
   Scene scene;
   Intrinsics unit{1, 1, 0, 0};
   scene.config = make_config(64, 32, 64, 32, unit, unit);
@@ -986,8 +1016,8 @@ void report_identity(Tally& tally) {
   std::printf("INFO identity map: pixel (5, 7) gives uq %d vq %d; %u of %u pixels copy their "
               "texel, worst %d LSB on a random texture\n",
               at.uq, at.vq, exact, total, worst);
-  // Both coordinates 1/256 short give at most 255 (1 + 2 255) / 65536 plus rounding
-  tally.check(worst <= 2, "identity map within 2 LSB of a copy", format("worst %d", worst));
+  tally.check(exact == total && total == 64 * 32 && at.uq == 256 * 5 && at.vq == 256 * 7,
+              "identity map copies every texel", format("worst %d LSB", worst));
 }
 
 // CONFIGURATION
@@ -1279,7 +1309,7 @@ int main(int argc, char** argv) {
       {"homography", [&] { test_homography(tally, rng); }},
       {"split", [&] { test_split(tally); }},
       {"render", [&] { test_render(tally, rng); }},
-      {"identity", [&] { report_identity(tally); }},
+      {"identity", [&] { test_identity(tally); }},
       {"configuration", [&] { test_config(tally); }},
       {"layout", [&] { test_layout(tally); }},
   };

@@ -202,7 +202,7 @@ def report(result, tolerance, indent=""):
 
 # SELF-TEST
 # A case rendered here with the specification's sampling and blend on exact coordinates,
-# floored to 8 fraction bits. It must pass as written and fail when shifted by one pixel.
+# rounded to 8 fraction bits. It must pass as written and fail when shifted by one pixel.
 def triangle(position):
     phase = np.mod(position, 510)
     return np.where(phase < 256, phase, 510 - phase)
@@ -243,8 +243,8 @@ def render_reference(case, source, eye_index):
         rows, u, v, w, _ = band_coordinates(case, eye_index, band_entry)
         front = w > 0
         with np.errstate(divide="ignore", invalid="ignore"):
-            uq = np.where(front, np.floor(256 * u / np.where(front, w, 1.0)), -1)
-            vq = np.where(front, np.floor(256 * v / np.where(front, w, 1.0)), -1)
+            uq = np.where(front, np.floor(256 * u / np.where(front, w, 1.0) + 0.5), -1)
+            vq = np.where(front, np.floor(256 * v / np.where(front, w, 1.0) + 0.5), -1)
         inside = front & (uq >= 0) & (uq <= 256 * (src_width - 1)) & \
             (vq >= 0) & (vq <= 256 * (src_height - 1))
         uq = np.where(inside, uq, 0).astype(np.int64)

@@ -12,7 +12,7 @@
 
 namespace {
 
-constexpr int kLatency = 13;
+constexpr int kLatency = 15;
 constexpr int64_t kAccMax = (int64_t{1} << 47) - 1;
 
 struct Expected {
@@ -59,11 +59,16 @@ int main(int argc, char** argv) {
                             (int64_t{1} << 46) - 1, (int64_t{1} << 38) + (int64_t{1} << 37)};
   const int edge_count = sizeof(edge_w) / sizeof(edge_w[0]);
 
+  // Coordinates at the top of the range, where the rounding carry meets the saturation
+  const int64_t carry_w[] = {1, 3, int64_t{1} << 20, (int64_t{1} << 31) - 1};
+  const int carry_count = sizeof(carry_w) / sizeof(carry_w[0]);
+  const long directed = 3L * edge_count + carry_count;
+
   std::deque<Expected> expected;
   uint64_t enabled_edges = 0;
   long sent = 0, checked = 0, errors = 0, fronts = 0, saturated = 0;
   bool index_seen[256] = {};
-  const long total = count + 3L * edge_count;
+  const long total = count + directed;
 
   while (checked < total) {
     dut->clk = 0;
@@ -76,6 +81,10 @@ int main(int argc, char** argv) {
         const int mode = static_cast<int>(sent / edge_count);
         u = mode == 0 ? w : (mode == 1 ? -kAccMax - 1 : kAccMax);
         v = mode == 0 ? 0 : wrap48(static_cast<int64_t>(rng()));
+      } else if (sent < directed) {
+        w = carry_w[sent - 3L * edge_count];
+        u = 32768 * w;
+        v = -32768 * w - w / 2 - 1;
       } else {
         const int shift = static_cast<int>(rng() % 48);
         w = wrap48(static_cast<int64_t>(rng())) >> shift;

@@ -40,10 +40,12 @@ inline Projection project(int64_t u, int64_t v, int64_t w) {
   const int64_t p = d * r0;
   const int64_t e1 = (int64_t{1} << 40) - p;
   const int64_t e2 = e1 >> 16;
-  const int64_t rc = (r0 * e2) >> 15;
+  const int64_t f = e2 - (int64_t{1} << 23);
+  const int64_t e3 = e2 + ((f * f) >> 23);
+  const int64_t rc = (r0 * e3) >> 15;
   const __int128 pu = static_cast<__int128>(u) * rc;
   const __int128 pv = static_cast<__int128>(v) * rc;
-  return {true, sat24(pu >> (62 - z)), sat24(pv >> (62 - z))};
+  return {true, sat24(((pu >> (61 - z)) + 1) >> 1), sat24(((pv >> (61 - z)) + 1) >> 1)};
 }
 
 struct Lane {

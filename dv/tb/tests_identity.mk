@@ -1,0 +1,2 @@
+# IDENTITY COPY
+TESTS += identity_copy@1
