@@ -44,6 +44,8 @@ module atw_filter (
   localparam integer WEIGHT_W = FRAC_W + 1;  // 256 - f reaches 256
   localparam integer ROW_W = CHANNEL_W + FRAC_W;  // one row blend, at most 255 * 256
   localparam integer SUM_W = ROW_W + FRAC_W + 1;
+  localparam integer LOW_WEIGHT_W = 5;  // weight bits of the low part product
+  localparam integer HIGH_WEIGHT_W = WEIGHT_W - LOW_WEIGHT_W;
   localparam [WEIGHT_W-1:0] FULL_WEIGHT = 9'd256;
   localparam [SUM_W-1:0] ROUNDING = 25'h000_8000;
   localparam integer SIDE_W = 1 + `ATW_BAND_W + `ATW_TILE_W + 5 + 5 + 2 + 2;
@@ -155,20 +157,30 @@ module atw_filter (
         end
 
         // Stage 2: weight the rows
-        reg [SUM_W-2:0] top_2_reg;
-        reg [SUM_W-2:0] bottom_2_reg;
+        // Each row is multiplied by the low and the high bits of its weight apart, and stage 3
+        // adds the parts. A whole 16x9 product left stage 2 with almost no slack.
+        reg [ ROW_W+LOW_WEIGHT_W-1:0] top_low_2_reg;
+        reg [ROW_W+HIGH_WEIGHT_W-1:0] top_high_2_reg;
+        reg [ ROW_W+LOW_WEIGHT_W-1:0] bottom_low_2_reg;
+        reg [ROW_W+HIGH_WEIGHT_W-1:0] bottom_high_2_reg;
 
         always @(posedge clk) begin
           if (advance) begin
-            top_2_reg    <= top_1_reg * fy_rest_1_reg;
-            bottom_2_reg <= bottom_1_reg * fy_weight_1_reg;
+            top_low_2_reg     <= top_1_reg * fy_rest_1_reg[0+:LOW_WEIGHT_W];
+            top_high_2_reg    <= top_1_reg * fy_rest_1_reg[LOW_WEIGHT_W+:HIGH_WEIGHT_W];
+            bottom_low_2_reg  <= bottom_1_reg * fy_weight_1_reg[0+:LOW_WEIGHT_W];
+            bottom_high_2_reg <= bottom_1_reg * fy_weight_1_reg[LOW_WEIGHT_W+:HIGH_WEIGHT_W];
           end
         end
 
         // Stage 3: sum and round, into the output buffer
         // The low 16 bits are rounded off here.
+        wire [SUM_W-1:0] top_low = {{(SUM_W - ROW_W - LOW_WEIGHT_W) {1'b0}}, top_low_2_reg};
+        wire [SUM_W-1:0] top_high = {top_high_2_reg, {LOW_WEIGHT_W{1'b0}}};
+        wire [SUM_W-1:0] bottom_low = {{(SUM_W - ROW_W - LOW_WEIGHT_W) {1'b0}}, bottom_low_2_reg};
+        wire [SUM_W-1:0] bottom_high = {bottom_high_2_reg, {LOW_WEIGHT_W{1'b0}}};
         /* verilator lint_off UNUSEDSIGNAL */
-        wire [SUM_W-1:0] sum = {1'b0, top_2_reg} + {1'b0, bottom_2_reg} + ROUNDING;
+        wire [SUM_W-1:0] sum = top_low + top_high + bottom_low + bottom_high + ROUNDING;
         /* verilator lint_on UNUSEDSIGNAL */
 
         assign pixels[lane*TEXEL_W+channel*CHANNEL_W+:CHANNEL_W] = blend_2_reg[lane] ?

@@ -68,7 +68,7 @@ module atw_regs_check #(
   reg [11:0] src_pitch_blocks_reg[0:EYES-1];  // pitch in units of 256 bytes
   reg [9:0] src_block_rows_reg[0:EYES-1];
   reg [12:0] out_pitch_lines_reg[0:EYES-1];  // pitch in units of 128 bytes
-  reg [SIZE_W-1:0] out_height_reg;
+  (* keep *) reg [7:0] out_height_rows_reg[0:EYES-1];  // in units of 8 lines, a copy per eye
   reg [5:0] record_groups_reg;
   reg [7:0] bands_reg;
 
@@ -87,7 +87,6 @@ module atw_regs_check #(
         (out_height <= MAX_OUT_HEIGHT);
     rule_timing_ok_reg <= (band_lead != 6'd0) && (band_lead <= MAX_BAND_LEAD) &&
         (last_line <= MAX_LINE);
-    out_height_reg <= out_height;
     record_groups_reg <= record_groups;
     bands_reg <= bands;
 
@@ -108,12 +107,13 @@ module atw_regs_check #(
       src_block_rows_reg[eye] <= {1'b0, src_size[eye*WORD_W+19+:9]} +
           {9'd0, |src_size[eye*WORD_W+16+:3]};
       out_pitch_lines_reg[eye] <= out_pitch[eye*WORD_W+7+:13];
+      out_height_rows_reg[eye] <= out_height[10:3];
     end
   end
 
   // STAGE 2: EXTENT PRODUCTS
-  // Pitches are taken without their low zero bits, because the extent only
-  // counts once the alignment rule before it has passed.
+  // Pitches and the height are taken without the bits that their rules require to be zero,
+  // because the extent only counts once those rules have passed.
   reg stage2_valid_reg;
   reg [21:0] src_blocks_reg[0:EYES-1];
   reg [13:0] record_blocks_reg;
@@ -131,7 +131,7 @@ module atw_regs_check #(
     record_blocks_reg <= record_groups_reg * bands_reg;
     for (eye = 0; eye < EYES; eye = eye + 1) begin
       src_blocks_reg[eye] <= src_pitch_blocks_reg[eye] * src_block_rows_reg[eye];
-      out_lines_reg[eye]  <= out_pitch_lines_reg[eye] * out_height_reg;
+      out_lines_reg[eye]  <= (out_pitch_lines_reg[eye] * out_height_rows_reg[eye]) << 3;
     end
   end
 

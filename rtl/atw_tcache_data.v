@@ -454,37 +454,76 @@ module atw_tcache_data #(
 
   // OUTPUT
   // Reads are issued against output-buffer credits, so the buffer accepts
-  // every texel entry that leaves stage 4.
-  wire out_ready_unused;
-  wire [$clog2(OUT_DEPTH+1)-1:0] out_level_unused;
+  // every texel entry that leaves stage 4. The head entry sits in a register of
+  // its own and the rest wait in a FIFO behind it, so the filter's multipliers
+  // start from flops rather than from the FIFO's read mux. An entry reaches the
+  // head in the same cycle as it would in a single FIFO of the full depth.
+  localparam BEHIND_DEPTH = OUT_DEPTH - 1;
+
+  wire [OUT_W-1:0] out_entry = {op4_info_reg[INFO_W-1:I_FY], texel_poison, texel_data};
+  reg out_valid_reg;
+  reg out_valid_next;
+  reg [OUT_W-1:0] out_data_reg;
+  reg [OUT_W-1:0] out_data_next;
+  wire out_free = !out_valid_reg || texel_pop;
+  wire behind_valid;
+  wire [OUT_W-1:0] behind_data;
+  wire behind_ready_unused;
+  wire behind_push = op4_valid_reg && (behind_valid || !out_free);
+  wire [$clog2(BEHIND_DEPTH+1)-1:0] behind_level_unused;
 
   atw_fifo #(
       .WIDTH(OUT_W),
-      .DEPTH(OUT_DEPTH)
+      .DEPTH(BEHIND_DEPTH)
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(op4_valid_reg),
-      .s_ready(out_ready_unused),
-      .s_data({op4_info_reg[INFO_W-1:I_FY], texel_poison, texel_data}),
-      .m_valid(m_texel_valid),
-      .m_ready(m_texel_ready),
-      .m_data({
-        m_texel_eye,
-        m_texel_band,
-        m_texel_tile_x,
-        m_texel_px,
-        m_texel_py,
-        m_texel_last_of_tile,
-        m_texel_last_of_band,
-        m_texel_lane_valid,
-        m_texel_kind,
-        m_texel_fx,
-        m_texel_fy,
-        m_texel_poison,
-        m_texel_data
-      }),
-      .level(out_level_unused)
+      .s_valid(behind_push),
+      .s_ready(behind_ready_unused),
+      .s_data(out_entry),
+      .m_valid(behind_valid),
+      .m_ready(out_free),
+      .m_data(behind_data),
+      .level(behind_level_unused)
   );
+
+  // HEAD REGISTER
+  always @(*) begin
+    out_valid_next = out_valid_reg;
+    out_data_next  = out_data_reg;
+    if (out_free) begin
+      out_valid_next = behind_valid || op4_valid_reg;
+      out_data_next  = behind_valid ? behind_data : out_entry;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else begin
+      out_valid_reg <= out_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    out_data_reg <= out_data_next;
+  end
+
+  assign m_texel_valid = out_valid_reg;
+  assign {
+    m_texel_eye,
+    m_texel_band,
+    m_texel_tile_x,
+    m_texel_px,
+    m_texel_py,
+    m_texel_last_of_tile,
+    m_texel_last_of_band,
+    m_texel_lane_valid,
+    m_texel_kind,
+    m_texel_fx,
+    m_texel_fy,
+    m_texel_poison,
+    m_texel_data
+  } = out_data_reg;
 
 endmodule

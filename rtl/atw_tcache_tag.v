@@ -369,11 +369,8 @@ module atw_tcache_tag #(
   reg     [                 7:0] entry_lane_banks;
   reg     [TAG_BANKS*LINE_W-1:0] entry_lx;
   reg     [TAG_BANKS*LINE_W-1:0] entry_ly;
-  reg     [                15:0] entry_bank_select;
-  reg     [                 7:0] bank_taken;
   reg                            lane_x_hit;
   reg                            lane_y_hit;
-  reg     [                 2:0] data_bank;
   integer                        bank;
 
   always @(*) begin
@@ -395,18 +392,37 @@ module atw_tcache_tag #(
         end
       end
     end
+  end
+
+  // TAG BANK PER DATA BANK
+  // A data bank takes the tag bank of the first needed texel, in lane and texel order, that
+  // falls in it. Each data bank finds its first texel on its own, because claiming the banks
+  // texel by texel made one chain through all eight texels.
+  reg     [15:0] entry_bank_select;
+  reg     [ 7:0] texel_in_bank;  // by lane * 4 + texel
+  reg     [ 7:0] texel_before;
+  reg     [ 7:0] texel_first;
+  integer        data_bank;
+  integer        order;
+
+  always @(*) begin
     entry_bank_select = 16'd0;
-    bank_taken = 8'd0;
-    data_bank = 3'd0;
-    for (lane = 0; lane < 2; lane = lane + 1) begin
-      for (texel = 0; texel < 4; texel = texel + 1) begin
-        data_bank = {p_texel_y_low_reg[(lane*4+texel)*3], p_texel_x_low_reg[(lane*4+texel)*3+:2]};
-        if (entry_need[lane] && !bank_taken[data_bank]) begin
-          bank_taken[data_bank] = 1'b1;
-          entry_bank_select[data_bank*2+:2] = {
-            p_texel_y_low_reg[(lane*4+texel)*3+2], p_texel_x_low_reg[(lane*4+texel)*3+2]
-          };
-        end
+    for (data_bank = 0; data_bank < 8; data_bank = data_bank + 1) begin
+      for (order = 0; order < 8; order = order + 1) begin
+        texel_in_bank[order] = entry_need[order/4]
+            && ({p_texel_y_low_reg[order*3], p_texel_x_low_reg[order*3+:2]} == data_bank[2:0]);
+      end
+
+      texel_before[0] = 1'b0;
+      for (order = 1; order < 8; order = order + 1) begin
+        texel_before[order] = texel_before[order-1] || texel_in_bank[order-1];
+      end
+      texel_first = texel_in_bank & ~texel_before;
+
+      for (order = 0; order < 8; order = order + 1) begin
+        entry_bank_select[data_bank*2+:2] = entry_bank_select[data_bank*2+:2]
+            | ({2{texel_first[order]}}
+               & {p_texel_y_low_reg[order*3+2], p_texel_x_low_reg[order*3+2]});
       end
     end
   end
@@ -477,20 +493,21 @@ module atw_tcache_tag #(
   reg  [      TAG_BANKS-1:0] c_used_reg;
   reg  [TAG_BANKS*SET_W-1:0] c_set_reg;
   // The tag is held twice: one copy writes the tag store and its bypass, which fan out to every
-  // set, and the other feeds the hit test and the fill requests.
+  // set, and the other feeds the fill requests.
   (* keep *)
   reg  [TAG_BANKS*TAG_W-1:0] c_tag_reg;
   (* keep *)
   reg  [TAG_BANKS*TAG_W-1:0] c_write_tag_reg;
   reg  [      PAYLOAD_W-1:0] c_payload_reg;
+  reg                        b_clear_reg;
   reg  [      TAG_BANKS-1:0] b_used_reg;
   reg  [TAG_BANKS*SET_W-1:0] b_set_reg;
+  reg  [TAG_BANKS*TAG_W-1:0] b_tag_reg;
   reg  [      TAG_BANKS-1:0] b_stored_valid_reg;
   reg  [TAG_BANKS*TAG_W-1:0] b_stored_tag_reg;
   wire [      TAG_BANKS-1:0] b_stored_valid_next;
   wire [TAG_BANKS*TAG_W-1:0] b_stored_tag_next;
-  wire [      TAG_BANKS-1:0] c_stored_valid_next;
-  wire [TAG_BANKS*TAG_W-1:0] c_stored_tag_next;
+  wire [      TAG_BANKS-1:0] c_hit_next;
   wire                       c_clear_fire = c_fire && c_clear_reg;
 
   genvar tag_bank;
@@ -502,6 +519,7 @@ module atw_tcache_tag #(
       wire [SET_W-1:0] write_set = c_set_reg[tag_bank*SET_W+:SET_W];
       wire [SET_W-1:0] a_set = a_set_reg[tag_bank*SET_W+:SET_W];
       wire [SET_W-1:0] b_set = b_set_reg[tag_bank*SET_W+:SET_W];
+      wire [TAG_W-1:0] b_tag = b_tag_reg[tag_bank*TAG_W+:TAG_W];
       wire [TAG_W-1:0] write_tag = c_write_tag_reg[tag_bank*TAG_W+:TAG_W];
       wire             write = c_fire && c_used_reg[tag_bank];
 
@@ -538,23 +556,26 @@ module atw_tcache_tag #(
 
       assign b_stored_valid_next[tag_bank] = a_forward || (valid_reg[a_set] && !c_clear_fire);
       assign b_stored_tag_next[tag_bank*TAG_W+:TAG_W] = a_forward ? write_tag : tag_mem[a_set];
-      assign c_stored_valid_next[tag_bank] = b_forward
-          || (b_stored_valid_reg[tag_bank] && !c_clear_fire);
-      assign c_stored_tag_next[tag_bank*TAG_W+:TAG_W] = b_forward
-          ? write_tag : b_stored_tag_reg[tag_bank*TAG_W+:TAG_W];
+
+      // HIT TEST
+      // Stage B compares its tag with both the stored and the forwarded line, and the bypass
+      // only picks the result. This keeps the compare out of stage C, where the miss decides the
+      // free-list and request-ring updates.
+      wire write_match = (write_tag == b_tag);
+      wire stored_match = (b_stored_tag_reg[tag_bank*TAG_W+:TAG_W] == b_tag);
+
+      assign c_hit_next[tag_bank] = !b_clear_reg && (b_forward ? write_match
+          : (b_stored_valid_reg[tag_bank] && !c_clear_fire && stored_match));
     end
   endgenerate
 
   // STAGE B
-  reg                        b_clear_reg;
-  reg  [TAG_BANKS*TAG_W-1:0] b_tag_reg;
-  reg  [      PAYLOAD_W-1:0] b_payload_reg;
-  reg  [      TAG_BANKS-1:0] c_stored_valid_reg;
-  reg  [TAG_BANKS*TAG_W-1:0] c_stored_tag_reg;
-  reg                        b_valid_next;
-  reg                        c_valid_next;
-  wire                       a_move = a_valid_reg && b_free;
-  wire                       b_move = b_valid_reg && c_free;
+  reg  [PAYLOAD_W-1:0] b_payload_reg;
+  reg  [TAG_BANKS-1:0] c_hit_reg;
+  reg                  b_valid_next;
+  reg                  c_valid_next;
+  wire                 a_move = a_valid_reg && b_free;
+  wire                 b_move = b_valid_reg && c_free;
 
   always @(*) begin
     b_valid_next = b_valid_reg;
@@ -582,14 +603,13 @@ module atw_tcache_tag #(
   // STAGE C
   always @(posedge clk) begin
     if (b_move) begin
-      c_clear_reg        <= b_clear_reg;
-      c_used_reg         <= b_used_reg;
-      c_set_reg          <= b_set_reg;
-      c_tag_reg          <= b_tag_reg;
-      c_write_tag_reg    <= b_tag_reg;
-      c_payload_reg      <= b_payload_reg;
-      c_stored_valid_reg <= c_stored_valid_next;
-      c_stored_tag_reg   <= c_stored_tag_next;
+      c_clear_reg     <= b_clear_reg;
+      c_used_reg      <= b_used_reg;
+      c_set_reg       <= b_set_reg;
+      c_tag_reg       <= b_tag_reg;
+      c_write_tag_reg <= b_tag_reg;
+      c_payload_reg   <= b_payload_reg;
+      c_hit_reg       <= c_hit_next;
     end
   end
 
@@ -614,8 +634,7 @@ module atw_tcache_tag #(
 
   always @(*) begin
     for (bank = 0; bank < TAG_BANKS; bank = bank + 1) begin
-      c_miss[bank] = c_used_reg[bank] && !(c_stored_valid_reg[bank] && !c_clear_reg
-          && (c_stored_tag_reg[bank*TAG_W+:TAG_W] == c_tag_reg[bank*TAG_W+:TAG_W]));
+      c_miss[bank] = c_used_reg[bank] && !c_hit_reg[bank];
     end
   end
 

@@ -363,7 +363,7 @@ bind atw_tcache atw_tcache_chk #(
     .queue_level         (u_queue.level_reg),
     .head_fill           (u_queue.read_stage2_reg),
     .head_fill_ready     (u_queue.u_head.s_ready),
-    .out_fill            (u_data.op4_valid_reg),
+    .out_fill            (u_data.behind_push),
     .out_fill_ready      (u_data.u_out.s_ready),
     .request_count       (u_tag.request_count_reg)
 );
