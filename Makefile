@@ -147,6 +147,7 @@ test:
 	  done; \
 	  $(MAKE) --no-print-directory -k -j$(TEST_JOBS) units-only; \
 	fi; true
+	@$(TEST_SUMMARY) true
 	@passed=$$(cat $(RESULTS)/*.result 2>/dev/null | grep -c '^PASS'); \
 	expected=$(words $(TESTS) $(UNIT_TESTS)); \
 	failed=$$((expected - passed)); \

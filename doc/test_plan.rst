@@ -154,9 +154,14 @@ frame_small@w64,    frame_small on ``AXI_DATA_WIDTH`` 64 and 256,
 @c16, @c64
 throughput          one two-eye 1920-wide band at the target conditions; fails
                     below 1.2 pixels per clock
+throughput_range    the 24 corners of the target pose range on the top, middle
+                    and bottom bands, four corners per entry; fails below 1.2
+                    pixels per clock
 accuracy            ramp scene over the target pose range, one pose per band;
                     the case folder goes to the SciPy comparison, which must
                     pass within 2 LSB
+identity_copy       zero pose, intrinsics that cancel, random texels; every
+                    pixel equals its source texel
 ==================  ==========================================================
 
 Cover points
@@ -234,6 +239,59 @@ TCACHE_KB 16           1.66
 TCACHE_KB 64           1.66
 =====================  ================
 
+Throughput over the pose range
+------------------------------
+
+The ``throughput_range`` tests repeat the throughput measurement at the eight
+corners of the target pose range (yaw and pitch of plus or minus 10 degrees,
+roll of plus or minus 5 degrees) on three bands of a 1080-line display. These
+are band 0 (rows 0 to 31), band 16 (rows 512 to 543) and band 32 (rows 1024 to
+1055). Band 32 is the last full band, because band 33 holds 24 lines. Each
+entry runs one band at the four corners of one sign of yaw, so the 24 cases
+are split over six entries that run in parallel. Every pixel is checked against
+the model, each case prints its figure with the descriptors, line fills and
+port activity of its band, and each entry fails when its lowest figure is below
+1.2 pixels per clock.
+
+Read latency, ``WREADY`` and plane records are as in the throughput test. The
+other settings differ:
+
+- The translation is 20 mm along ``-R e_z``, which moves the display camera
+  straight back. A plane point ``X`` of the render camera lies at ``R X - t``
+  in the display camera. For a plane facing the render camera at distance
+  ``D``, the render area under one display pixel therefore scales by
+  ``((D - (R e_z) . t) / D)^2``, which grows fastest in that direction. The
+  plane normals of the scene lean about the render axis both ways, so the band
+  as a whole follows it. Roll does not change ``R e_z``.
+- The eye buffer is 2048 by 2048, the largest that validation allows, so the
+  band stays inside the rendered view vertically at every corner. With 1280
+  lines the top band at a pitch of -10 degrees maps outside the buffer and
+  measures nothing but transparent tiles.
+- Frames are 28 lines of 4,198 cycles with one band each, to keep the idle
+  time short. Every corner starts from an idle engine, and the test fails if a
+  band starts before the one before it is done, or if most of a band's
+  descriptors are transparent.
+
+=====================================  ======  ======  ======
+yaw, pitch, roll (t in mm)             top     middle  bottom
+=====================================  ======  ======  ======
++10, +10, +5 (-3.4, +3.5, -19.4)       1.73    1.66    1.51
++10, +10, -5 (-3.4, +3.5, -19.4)       1.64    1.66    1.54
++10, -10, +5 (-3.4, -3.5, -19.4)       1.51    1.66    1.65
++10, -10, -5 (-3.4, -3.5, -19.4)       1.49    1.64    1.74
+-10, +10, +5 (+3.4, +3.5, -19.4)       1.65    1.66    1.53
+-10, +10, -5 (+3.4, +3.5, -19.4)       1.74    1.64    1.49
+-10, -10, +5 (+3.4, -3.5, -19.4)       1.49    1.65    1.73
+-10, -10, -5 (+3.4, -3.5, -19.4)       1.52    1.65    1.65
+=====================================  ======  ======  ======
+
+The lowest figure is 1.489 pixels per clock, on the top band at yaw +10, pitch
+-10 and roll -5. The slow cases are the edge bands that look further off axis,
+where a band fetches up to 10,600 lines against about 7,800 in the middle band.
+In those bands at most 2% of the cycles have 32 reads in flight, and the
+write channel has no beat to offer in about a quarter of the cycles, so the
+misses are not limited by the read bursts outstanding.
+
 Accuracy
 --------
 
@@ -250,6 +308,35 @@ measure                   result
 pixels compared           130,984
 pixels left out           88 (eye-buffer edge), 0 (w near 0)
 largest difference        1 LSB in R, G and B, 0 in A
+========================  =====================================
+
+Identity copy
+-------------
+
+With a zero pose and display and render intrinsics that cancel, the
+specification's projection lands on integer coordinates, so the block must
+copy the eye buffer texel for texel. The ``identity_copy`` test checks this
+over a 1920x1080 eye buffer of random texture.
+
+- Both eyes use a focal length of 1024 pixels, so ``1/f`` is exact in B. Before
+  the run the test multiplies the raw A and B words and requires an exact row
+  shift.
+- The output is 1920x64. The left eye shows source rows 0 to 63 and the right
+  eye rows 1016 to 1079 through a render principal point 1016 rows lower, so
+  source coordinates reach 1919 in x and 1079 in y, where the error of the
+  reciprocal counts most.
+- Every channel has neighbouring texels 255 LSB apart in the rows shown, so a
+  coordinate 1/256 texel off changes the output.
+- Plane records are random. They have no effect with zero translation.
+
+Every output pixel is compared with its source texel taken from the image, and
+with the model. The model is also compared with the source before the run.
+
+========================  =====================================
+measure                   result
+========================  =====================================
+pixels compared           245,760 (two eyes, two bands)
+pixels differing          0
 ========================  =====================================
 
 Late latch, commit and band scheduling
