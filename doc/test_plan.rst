@@ -167,9 +167,9 @@ identity_copy       zero pose, intrinsics that cancel, random texels; every
 Cover points
 ------------
 
-Each cover point is reached by a scenario that the test checks with the model
-before the run, so a change of stimulus that loses the point fails the test
-instead of passing quietly.
+The points in the first table are scene properties. Each is reached by a
+scenario that the test checks with the model before the run, so a change of
+stimulus that loses the point fails the test instead of passing quietly.
 
 =========================================  =====================================
 cover point                                test
@@ -199,6 +199,92 @@ ENABLE cleared with bands unstarted        frame_1080_band
 64 and 256-bit data, 8 and 64 bursts,      frame_small on the other builds
 16 and 64 KB cache
 =========================================  =====================================
+
+RTL cover points
+~~~~~~~~~~~~~~~~
+
+The corners below happen inside the engine, where neither the ports nor the
+model show them. Each is a ``cover property`` in a checker bound into the
+module that holds its signals, and ``make coverage`` counts its hits:
+
+- ``atw_tcache_cover_chk`` is bound into ``atw_tcache``,
+- ``atw_fetch_cover_chk`` into ``atw_fetch``,
+- ``atw_wr_cover_chk`` into ``atw_wr``,
+- ``atw_setup_cover_chk`` into ``atw_setup_grid``,
+- ``atw_control_cover_chk`` into ``atw_top``, from where it reaches the
+  scheduler and the register block by hierarchical name.
+
+Every point must be reached by the test list, and the coverage report takes
+the names from this table.
+
+======================================  ====================================  ==========================
+cover point                             property                              reached by
+======================================  ====================================  ==========================
+every fill entry in use                 ``c_fill_entries_all_busy``           split_8, read_ids and
+                                                                              most scene tests
+MAX_READ_BURSTS read bursts             ``c_read_bursts_at_limit``            abort_32_in_flight,
+outstanding                                                                   read_ids, throughput
+request queue full                      ``c_request_queue_full``              params_throughput,
+                                                                              throughput, edge_1440
+pair split by span                      ``c_pair_split_by_span``              split_8, w_crossing
+pair split by bank conflict             ``c_pair_split_by_bank``              split_8, throughput and
+                                                                              most scene tests
+lookup hitting a line whose fill is     ``c_hit_on_fill_in_flight``           every scene test
+in flight (miss under miss)
+read data of different IDs              ``c_read_data_interleaved``           every scene test with
+interleaved beat by beat                                                      random backpressure
+poisoned slot read by a pixel pair      ``c_poisoned_slot_read_by_pair``      read_error_line,
+                                                                              read_error_shared_line,
+                                                                              read_error_last_tile
+invalidation at an eye boundary with    ``c_eye_clear_with_fills_in_flight``  every scene test
+fills of the other eye in flight
+pose accepted in the band's latch       ``c_pose_in_latch_cycle``             pose_in_latch_cycle,
+cycle                                                                         commit_in_vsync_cycle
+commit completing in the vsync cycle    ``c_commit_in_vsync_cycle``           commit_in_vsync_cycle
+abort while 32 read bursts are in       ``c_abort_with_32_reads``             abort_32_in_flight
+flight
+both tile buffers full with W stalled   ``c_tile_buffers_full_w_stalled``     write_band_overlap,
+                                                                              throughput, frame_small
+                                                                              on w64
+band's last B after the next band's     ``c_last_b_after_next_aw``            write_band_overlap
+first AW
+drawn 8x8 sub-tile                      ``c_sub_tile_8x8``                    split_8, w_crossing
+w crossing zero inside a cell           ``c_w_crossing_in_cell``              w_crossing
+======================================  ====================================  ==========================
+
+The points are counted as follows:
+
+- A fill is in flight from the miss that allocates its entry to its last beat
+  at the cache. A hit counts as miss under miss only on the newest fill of
+  its line slot.
+- Reads are counted at the AXI ports, from the AR handshake to the last R
+  beat, plane records included.
+- A pair splits by span when its two lanes need lines beyond one 2x2 group,
+  and by bank conflict when the lines fit but two texels meet in one data bank
+  at different lines. Both lanes must sample.
+- Read data interleaves when an R beat follows a beat of another ID whose
+  burst is still open.
+- The poisoned pair is a texel entry with both lanes valid and at least one
+  lane poisoned, as it leaves the cache.
+- The pose is a complete packet whose last beat is accepted in the latch
+  cycle. The commit is a valid ``COMMIT`` that completes in the cycle in which
+  the engine takes vsync. The abort counts in the cycle that completes the
+  ``CTRL`` write with 32 or more reads in flight, which the 8-read build never
+  has.
+- The tile buffers are full when both hold a complete tile.
+- The last B belongs to a band whose next burst on AW, already accepted, is
+  of a later band.
+- The 8x8 sub-tile is a descriptor that is not transparent, and the cell is
+  in the frame with corners of both signs of w.
+
+Only ``c_last_b_after_next_aw`` needs a test of its own, because every other
+test spaces its bands by their display lines. ``write_band_overlap`` runs four
+bands of 256x128 output on lines of 100 cycles, so each band starts as soon as
+setup takes it, with ``WREADY`` low 75% of the time and every band on one pose
+sent before the first latch window. Besides the model check of every band, it
+requires that each band starts before the band ahead is done and counts, at
+the ports, the band boundaries where the last B comes after the next band's
+first AW. It fails if there are none. Seeds 1 to 3 gave 3 of 3.
 
 Throughput
 ----------

@@ -16,3 +16,8 @@ rtl/chk/atw_wr_retire_twins_chk.sv
 rtl/chk/atw_tcache_twins_chk.sv
 rtl/chk/atw_invariants_chk.sv
 rtl/chk/atw_display_sync_chk.sv
+rtl/chk/atw_tcache_cover_chk.sv
+rtl/chk/atw_fetch_cover_chk.sv
+rtl/chk/atw_wr_cover_chk.sv
+rtl/chk/atw_setup_cover_chk.sv
+rtl/chk/atw_control_cover_chk.sv

@@ -7,6 +7,8 @@ COVERAGE_JOBS ?= $(TEST_JOBS)
 COVERAGE_TESTS ?= $(TESTS)
 COVERAGE_UNITS ?= unit_setup_math unit_warp unit_filter unit_tcache
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+# The test plan names the cover points that the merged runs must reach.
+COVERAGE_PLAN := doc/test_plan.rst
 # The cache bench runs one configuration per parameter value here, every combination in make test
 COVERAGE_TCACHE_CONFIGS ?= 16-8-64 32-32-128 64-64-256
 
@@ -69,4 +71,5 @@ coverage-report:
 	@ls $(COVERAGE_DIR)/data/*.dat >/dev/null 2>&1 || { echo "coverage: no data"; exit 1; }
 	@verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/data/*.dat
 	@python3 dv/coverage/report.py --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --minimum $(COVERAGE_MIN) --annotate $(COVERAGE_DIR)/uncovered.txt $(COVERAGE_DIR)/merged.dat
+	  --minimum $(COVERAGE_MIN) --plan $(COVERAGE_PLAN) --annotate $(COVERAGE_DIR)/uncovered.txt \
+	  $(COVERAGE_DIR)/merged.dat

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL, per unit, from merged Verilator coverage data."""
+"""Line and branch coverage of the RTL, per unit, and the cover points of the bound checkers,
+from merged Verilator coverage data."""
 
 import argparse
 import collections
@@ -8,6 +9,9 @@ import re
 import sys
 
 RTL_FILE = re.compile(r"(?:^|/)(rtl/[^/]+\.v)$")
+CHECKER_FILE = re.compile(r"(?:^|/)(rtl/chk/[^/]+\.sv)$")
+POINT_TYPES = ("line", "branch", "expr", "toggle", "user")
+PLAN_COVER = re.compile(r"``(c_[a-z0-9_]+)``")
 
 # Files of each unit, by module name prefix; the first match wins.
 UNITS = [
@@ -43,23 +47,131 @@ def parse_span(text, first):
     return lines
 
 
+class DataError(Exception):
+    pass
+
+
+def parse_record(text):
+    """Fields and count of one point line, C '<fields>' COUNT."""
+    if not text.startswith("C '") or "' " not in text:
+        raise DataError("not a point")
+    body, count = text.rsplit("' ", 1)
+    if not count.isdigit():
+        raise DataError("count %r is not a number" % count)
+    fields = {}
+    for item in body[3:].split("\x01"):
+        if not item:
+            continue
+        if "\x02" not in item:
+            raise DataError("field %r has no value" % item)
+        key, value = item.split("\x02", 1)
+        fields[key] = value
+    for key in ("f", "l", "t"):
+        if key not in fields:
+            raise DataError("field %s missing" % key)
+    if fields["t"] not in POINT_TYPES:
+        raise DataError("unknown point type %r" % fields["t"])
+    if not fields["l"].isdigit():
+        raise DataError("line %r is not a number" % fields["l"])
+    return fields, int(count)
+
+
 def read_points(path):
-    """Points of the RTL, merged over instances: key -> [count, span]."""
+    """RTL points merged over instances, key -> [count, span], the cover points of the
+    checkers, (checker, name) -> [count, file, line], and the lines that did not parse."""
     points = {}
+    covers = {}
+    errors = []
     with open(path, errors="replace") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, start=1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
                 continue
-            body, count = text.rstrip().rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in body[3:].split("\x01") if "\x02" in item)
-            match = RTL_FILE.search(fields.get("f", ""))
-            if not match or fields.get("t") not in ("line", "branch"):
+            try:
+                fields, count = parse_record(text)
+            except DataError as error:
+                errors.append("%s:%d: %s" % (path, number, error))
                 continue
             line = int(fields["l"])
+
+            # Cover properties of the bound checkers
+            if fields["t"] == "user":
+                match = CHECKER_FILE.search(fields["f"])
+                if not match:
+                    continue
+                # The page names the module as specialized for each parameter set, so the
+                # checker is taken from its file, which holds that module alone.
+                name = fields.get("o", "")
+                checker = os.path.splitext(os.path.basename(match.group(1)))[0]
+                if not re.match(r"^c_\w+$", name):
+                    errors.append("%s:%d: cover at %s:%d is not named c_NAME" % (
+                        path, number, match.group(1), line))
+                    continue
+                entry = covers.setdefault((checker, name), [0, match.group(1), line])
+                entry[0] += count
+                continue
+
+            match = RTL_FILE.search(fields["f"])
+            if not match or fields["t"] not in ("line", "branch"):
+                continue
             key = (match.group(1), line, fields.get("n", ""), fields["t"], fields.get("o", ""))
             entry = points.setdefault(key, [0, parse_span(fields.get("S"), line)])
-            entry[0] += int(count)
-    return points
+            entry[0] += count
+    return points, covers, errors
+
+
+def read_plan(path):
+    """Names of the cover points listed in the Cover points section of the test plan."""
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    names = []
+    inside = False
+    for index, text in enumerate(lines):
+        underline = lines[index + 1] if index + 1 < len(lines) else ""
+        heading = bool(text.strip()) and re.match(r"^-{3,}$", underline) is not None
+        if heading:
+            inside = text.strip() == "Cover points"
+            continue
+        if inside:
+            names.extend(name for name in PLAN_COVER.findall(text) if name not in names)
+    return names
+
+
+def report_covers(covers, plan_path):
+    """Prints every cover point with its count, returns the number of faults."""
+    faults = 0
+    planned = []
+    if not os.path.exists(plan_path):
+        print("coverage: test plan %s not found" % plan_path)
+        faults += 1
+    else:
+        planned = read_plan(plan_path)
+    if not planned:
+        print("coverage: no cover points found in the test plan")
+        faults += 1
+    print()
+    print("%-36s %-24s %10s" % ("cover point", "checker", "count"))
+    for (checker, name), (count, _, _) in sorted(covers.items(), key=lambda item: item[0]):
+        mark = ""
+        if count == 0:
+            mark = "  not reached"
+            faults += 1
+        elif name not in planned:
+            mark = "  not in the test plan"
+            faults += 1
+        print("%-36s %-24s %10d%s" % (name, checker, count, mark))
+    found = {name for _, name in covers}
+    for name in planned:
+        if name not in found:
+            print("%-36s %-24s %10s  missing from the data" % (name, "", "-"))
+            faults += 1
+    names = [name for _, name in covers]
+    for name in sorted({name for name in names if names.count(name) > 1}):
+        print("coverage: cover point %s is named in more than one checker" % name)
+        faults += 1
+    hit = sum(1 for count, _, _ in covers.values() if count > 0)
+    print("%d of %d cover points reached" % (hit, len(covers)))
+    return faults
 
 
 def read_exclusions(path):
@@ -100,9 +212,13 @@ def main():
     parser.add_argument("--exclusions")
     parser.add_argument("--minimum", type=float, default=90.0)
     parser.add_argument("--annotate", help="file for the list of uncovered lines and branches")
+    parser.add_argument("--plan", required=True,
+                        help="test plan whose Cover points section names the covers")
     args = parser.parse_args()
 
-    points = read_points(args.data)
+    points, covers, data_errors = read_points(args.data)
+    for error in data_errors:
+        print(error)
     exclusions, errors = read_exclusions(args.exclusions)
     for error in errors:
         print(error)
@@ -167,14 +283,25 @@ def main():
             handle.write("\n".join(uncovered) + "\n")
         print("uncovered lines and branches listed in %s" % args.annotate)
 
+    # COVER POINTS
+    cover_faults = report_covers(covers, args.plan)
+
+    status = 0
     if errors:
-        return 1
+        status = 1
+    if data_errors:
+        print("coverage: %d lines of %s did not parse" % (len(data_errors), args.data))
+        status = 1
     if line_total < args.minimum or branch_total < args.minimum:
         print("coverage: below %.0f%% (line %.1f%%, branch %.1f%%)" % (
             args.minimum, line_total, branch_total))
-        return 1
-    print("coverage: line %.1f%%, branch %.1f%%" % (line_total, branch_total))
-    return 0
+        status = 1
+    else:
+        print("coverage: line %.1f%%, branch %.1f%%" % (line_total, branch_total))
+    if cover_faults:
+        print("coverage: %d cover point faults" % cover_faults)
+        status = 1
+    return status
 
 
 if __name__ == "__main__":

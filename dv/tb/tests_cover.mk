@@ -1,0 +1,2 @@
+# DIRECTED STIMULUS FOR RTL COVER POINTS
+TESTS += write_band_overlap@1
