@@ -9,6 +9,7 @@ macro_names=$5
 parameters=${6:-}
 
 threads=${SYNTH_THREADS:-4}
+proof_dir=${SYNTH_PROOF_DIR:-}
 specification=${SPECIFICATION:-doc/specification.rst}
 units="u_regs=atw_regs u_sched=atw_sched u_setup=atw_setup u_warp=atw_warp \
 u_tcache=atw_tcache u_fetch=atw_fetch u_filter=atw_filter u_wr=atw_wr"
@@ -30,7 +31,7 @@ rm -f "$outdir"/*.rpt "$outdir"/*.v "$outdir"/registers.tsv
 unit_modules=$(for pair in $units; do printf '%s ' "${pair#*=}"; done)
 status=0
 gatesyn tools/synth.tcl "$top" "$filelist" "$sdc" "$outdir" "$threads" \
-  "${macro_libs[*]}" "$parameters" "$unit_modules" >"$outdir/synth.log" 2>&1 || status=$?
+  "${macro_libs[*]}" "$parameters" "$unit_modules" "$proof_dir" >"$outdir/synth.log" 2>&1 || status=$?
 if [ $status -ne 0 ]; then
   grep -E '^(ERROR|Error)' "$outdir/synth.log" >&2 || tail -20 "$outdir/synth.log" >&2
   echo "synth: FAIL, synthesis exited with $status (log in $outdir/synth.log)" >&2

@@ -1,6 +1,6 @@
-# Run as: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS MACRO_LIBS PARAMS UNITS
+# Run as: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS MACRO_LIBS PARAMS UNITS [PROOF_DIR]
 
-lassign $argv top file_list sdc_file out_dir threads macro_libs parameters units
+lassign $argv top file_list sdc_file out_dir threads macro_libs parameters units proof_dir
 
 if {![info exists env(PLATFORM_DIR)] || $env(PLATFORM_DIR) eq ""} {
   error "PLATFORM_DIR is not set"
@@ -59,6 +59,14 @@ foreach parameter $parameters {
 }
 read_rtl {*}$read_options {*}$sources
 
+# EQUIVALENCE REFERENCE
+# Written from the sources as read, with the macros left as boxes at their pins.
+if {$proof_dir ne ""} {
+  file delete -force $proof_dir
+  file mkdir $proof_dir
+  write_reference -findings $proof_dir/reference.found $proof_dir/reference.v
+}
+
 # SETTINGS
 set_thread_count $threads
 set_design_rules -same_polarity
@@ -69,7 +77,12 @@ set_keep_hierarchy {*}$units
 read_sdc $sdc_file
 
 # BUILD
-synthesize
+# The stages only guide the equivalence check, so the netlist is the same with or without them.
+if {$proof_dir ne ""} {
+  synthesize -stages $proof_dir/stages
+} else {
+  synthesize
+}
 
 # NETLIST AND REPORTS
 file mkdir $out_dir

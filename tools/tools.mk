@@ -32,3 +32,6 @@ SYNTH_THREADS ?= 4
 synth: $(DESIGN_F) $(SYNTH_SDC)
 	PLATFORM_DIR=$(PLATFORM_DIR) SYNTH_THREADS=$(SYNTH_THREADS) \
 	  tools/synth.sh $(TOP) $(DESIGN_F) $(SYNTH_SDC) $(BUILD)/synth "$(MACRO_NAMES)" "$(PARAMS)"
+
+include tools/layout.mk
+include tools/gate.mk
