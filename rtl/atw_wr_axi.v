@@ -591,7 +591,7 @@ module atw_wr_axi #(
   assign m_axi_awvalid       = aw_valid_reg;
   assign m_axi_wdata         = data_entry[DATA_W-1:0];
   assign m_axi_wstrb         = {(DATA_W / 8) {1'b1}};
-  assign m_axi_wlast         = data_entry[DATA_W];
+  assign m_axi_wlast         = data_valid && data_entry[DATA_W];
   assign m_axi_wvalid        = data_valid;
 
 
