@@ -65,7 +65,7 @@ RESULTS := $(BUILD)/test/results
 # Every step runs, so one failure does not hide another
 check:
 	@status=0; \
-	for step in lint elab test formal coverage; do $(MAKE) --no-print-directory $$step || status=1; done; \
+	for step in lint elab test formal coverage mutants; do $(MAKE) --no-print-directory $$step || status=1; done; \
 	exit $$status
 
 # LINT

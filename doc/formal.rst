@@ -14,7 +14,10 @@ checks them too.
 
 ``make formal`` runs every task under ``build/formal`` and prints one line per
 task with its result, its depth and its run time. It fails when a task fails,
-ends in an error, stays undecided or runs past ``FORMAL_TIMEOUT`` (240 s).
+ends in an error, stays undecided or runs past ``FORMAL_TIMEOUT`` (240 s). The
+retirement proof has a limit of its own, ``FORMAL_TIMEOUT_wr_retire_prove``
+(600 s), because its induction step is a single solver call of several
+minutes.
 Every harness also has a cover task, which fails if any of its cover
 statements cannot be reached within the task's depth, so that a bound that
 sees none of the interesting behaviour does not pass.
@@ -25,8 +28,8 @@ Proofs
 ===============  ==================  =============================  ===================  ======
 proof            unit                sizes                          result               time
 ===============  ==================  =============================  ===================  ======
-wr_retire        atw_wr_retire       AXI_ADDR_WIDTH = 8             bounded, depth 16    90 s
-tcache           atw_tcache          MAX_READ_BURSTS = 8,           bounded, depth 16    90 s
+wr_retire        atw_wr_retire       AXI_ADDR_WIDTH = 8             unbounded, k = 1     280 s
+tcache           atw_tcache          MAX_READ_BURSTS = 8,           bounded, depth 16    95 s
                                      TCACHE_KB = 16,
                                      AXI_DATA_WIDTH = 256
 tcache_queue     atw_tcache_queue    DEPTH = 8, WIDTH = 16          unbounded, k = 4     3 s
@@ -36,12 +39,14 @@ fetch            atw_fetch           MAX_READ_BURSTS = 8,           unbounded, k
 ===============  ==================  =============================  ===================  ======
 
 A bounded result means that no trace of up to 16 cycles from reset breaks an
-assertion. The two unbounded results are proofs by k-induction, which hold
+assertion. The three unbounded results are proofs by k-induction, which hold
 for every trace from reset. Their harnesses carry invariants that tie the
 unit's state to the harness's model, and these are proved along with the
-properties. The times are those of one run on two cores and vary by up to a
-factor of two between runs. The whole ``make formal`` takes about four
-minutes.
+properties. The retirement proof runs with Bitwuzla on the design after
+``--syn``. Yices had not closed its induction step after 10 minutes,
+Boolector after 5, and PDR had not converged after 4. The times are those of
+one run on a shared 8-core machine and vary by up to a factor of two between
+runs. The whole ``make formal`` takes about seven minutes.
 
 The cover tasks reach, within their depths, a band retired with a write error
 (step 6) and a second band retired (step 8) for wr_retire, an entry that
@@ -84,9 +89,16 @@ Assumed:
 - AW takes bursts in generation order, and a B response comes only for a
   burst accepted on AW and stays with its ``BRESP`` until ``BREADY``.
 
-The harness also holds a set of invariants that tie the model to the slot
-table and the response queue. They hold in the bounded check but do not yet
-make the proof inductive (see Limits).
+The harness also holds invariants that tie the model to the slot table and
+the response queue, and with them the properties close by k-induction at
+depth 1. These were added to close it:
+
+- A slot that holds no band of the table is invalid and has no burst pending.
+  The band being reported on ``m_retire_valid`` has already left the table.
+- A head band whose bursts are all answered is retiring (``retire`` is high)
+  unless it is being reported, and it waits at most one cycle for that.
+- The issued flag of every live band, the one being reported included, is set
+  exactly when the band is not the one still taking tiles or rows.
 
 Fill bookkeeping
 ~~~~~~~~~~~~~~~~
@@ -95,7 +107,10 @@ The whole atw_tcache is proved, tag stage and data side with their wiring,
 with the memories cut:
 
 - The data banks and the fill buffer are replaced by RAMs whose read data is
-  free in every cycle, because texel values steer no control.
+  free in every cycle, because texel values steer no control. The stand-ins
+  declare it as an undriven wire with the ``anyseq`` attribute. Declared as a
+  reg, it was tied to an undefined constant by the front end, so the read data
+  was fixed in earlier runs.
 - The 256-entry request queue is replaced by a four-entry flop FIFO with the
   same ports. Its own order is proved by tcache_queue.
 - Texel coordinates are kept below 128, which still gives two tags per set.
@@ -166,6 +181,10 @@ retire order, exactly once                 ``a_retire_in_order`` (atw_wr_chk),
 retire after every response                ``a_retire_after_responses``
 retire error flags                         ``a_retire_errors``
 retire within three cycles                 ``a_retire_prompt``
+finished head band retires next cycle      ``a_retire_when_done``,
+                                           ``a_retire_wait_one``
+retired band takes no more tiles           ``a_retire_closed_band``
+slot with no band is idle                  ``a_free_slot_idle``
 outstanding counts                         ``a_generated_limit``,
                                            ``a_accepted_within_generated``
                                            (atw_wr_chk), ``a_pending_bounded``,
@@ -210,18 +229,21 @@ fetch         AR issued while the outstanding       fails at step 14: nine reads
               ``<``)
 ============  ====================================  ==========================================
 
-For the two induction proofs the fault was run as a bounded check of depth 16
-on the same harness, since a failed induction step alone does not give a
-trace from reset.
+For the three induction proofs the fault was run as a bounded check of depth
+16 on the same harness, since a failed induction step alone does not give a
+trace from reset. The wr_retire fault was run again on the harness with the
+added invariants. It still fails at step 4, and its induction task fails as
+well.
 
 Limits
 ------
 
-- wr_retire and tcache are bounded to 16 cycles from reset. That covers one
-  or two bands with a few bursts and one fill from allocation to free, but not
-  long runs of either. For wr_retire, k-induction with the harness's
-  invariants did not finish in 3 to 5 minutes with Yices, Bitwuzla, Boolector or Z3,
-  and PDR did not converge in 10. The invariants do hold in the bounded check.
+- tcache is bounded to 16 cycles from reset. That covers one fill from
+  allocation to free, but not long runs. k-induction at depth 4 fails within
+  seconds at the entry-order check (``in_flight_reg != 0``), because the
+  harness has no invariants that tie its count of entries in flight and its
+  watched entry to the stages of the tag side, the queue and the data side,
+  or its fill model to the free list. We have not written them.
 - The write generator, the W channel and the tile buffers of atw_wr are not
   part of the retirement proof. Their contract is stated as assumptions.
 - In the cache proof the request queue is the stand-in FIFO, and the data

@@ -15,7 +15,7 @@ module atw_ram_sp #(
     output [        WIDTH-1:0] read_data
 );
 
-  (* anyseq *) reg [WIDTH-1:0] free_data;
+  (* anyseq *) wire [WIDTH-1:0] free_data;
 
   assign read_data = free_data;
 
@@ -34,7 +34,7 @@ module atw_ram_1r1w #(
     output [        WIDTH-1:0] read_data
 );
 
-  (* anyseq *) reg [WIDTH-1:0] free_data;
+  (* anyseq *) wire [WIDTH-1:0] free_data;
 
   assign read_data = free_data;
 

@@ -309,9 +309,11 @@ module atw_wr_retire_formal #(
   // INDUCTION INVARIANTS
   // Allocation k of the model goes to table entry k mod 8 and to band slot
   // k mod 4, so the two tables line up on the low index bits. The band that
-  // m_retire_valid reports has already left the slot table.
+  // m_retire_valid reports has already left the slot table, and a finished
+  // head band is retired in the next cycle.
   logic [BAND_POINTER_W-1:0] band_offset[BAND_TABLE];
   logic band_live[BAND_TABLE];
+  logic band_held[BAND_TABLE];  // live and not yet out of the slot table
   logic [7:0] burst_before[BAND_TABLE];  // bursts of earlier bands, by offset from the head
   logic [7:0] burst_through[BAND_TABLE];
   logic [BURST_POINTER_W-1:0] burst_pointer;
@@ -321,6 +323,7 @@ module atw_wr_retire_formal #(
     for (int index = 0; index < BAND_TABLE; index++) begin
       band_offset[index] = BAND_POINTER_W'(index) - band_head_reg;
       band_live[index]   = BAND_COUNT_W'(band_offset[index]) < band_count_reg;
+      band_held[index]   = band_live[index] && !(m_retire_valid && band_offset[index] == 0);
     end
     for (int offset = 0; offset < BAND_TABLE; offset++) begin
       burst_before[offset] = (offset == 0) ? 8'd0 : burst_through[offset-1];
@@ -340,6 +343,9 @@ module atw_wr_retire_formal #(
       assert (dut.new_band_reg == model_new_band_reg);
       assert (model_new_band_reg || (band_count_reg != 0 && dut.band_slot_reg == gen_index_reg[SLOT_W-1:0]));
       assert (!m_retire_valid || band_count_reg != 0);
+      assert (retire_wait_reg <= 1);
+      assert (retire_wait_reg == 0 || m_retire_valid);
+      assert (!head_done || m_retire_valid || dut.retire);
       if (gen_busy_reg) begin
         assert (gen_slot_reg == gen_index_reg[SLOT_W-1:0]);
         assert (gen_last_of_band_reg == model_new_band_reg);
@@ -359,19 +365,21 @@ module atw_wr_retire_formal #(
         if (!band_live[index]) begin
           assert (band_bursts[index] == 0);
         end
-        if (band_live[index] && !(m_retire_valid && band_offset[index] == 0)) begin
+        if (band_live[index]) begin
+          assert (band_issued[index] == !(BAND_POINTER_W'(index) == gen_index_reg
+              && (!model_new_band_reg || gen_busy_reg)));
+        end
+        if (band_held[index]) begin
           assert (dut.slot_valid_reg[index%4]);
           assert (dut.slot_band_reg[index%4] == band_number[index]);
           assert (dut.slot_read_error_reg[index%4] == band_read_error[index]);
           assert (dut.slot_write_error_reg[index%4] == band_write_error[index]);
           assert (dut.slot_pending_reg[index%4] == band_bursts[index]);
           assert (dut.slot_issued_reg[index%4] == band_issued[index]);
-          assert (band_issued[index] == !(BAND_POINTER_W'(index) == gen_index_reg
-              && (!model_new_band_reg || gen_busy_reg)));
         end
       end
       for (int slot = 0; slot < 4; slot++) begin
-        if (!band_live[slot] && !band_live[slot+4]) begin
+        if (!band_held[slot] && !band_held[slot+4]) begin
           assert (!dut.slot_valid_reg[slot]);
           assert (dut.slot_pending_reg[slot] == 0);
         end

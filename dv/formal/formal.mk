@@ -4,9 +4,14 @@
 # fails the target.
 FORMAL_DIR := dv/formal
 FORMAL_BUILD = $(BUILD)/formal
-FORMAL_PROOFS ?= wr_retire:bmc wr_retire:cover tcache:bmc tcache:cover \
+FORMAL_PROOFS ?= wr_retire:prove wr_retire:cover tcache:bmc tcache:cover \
 	tcache_queue:prove tcache_queue:cover fetch:prove fetch:cover
 FORMAL_TIMEOUT ?= 240
+# The retirement proof is a single induction step over the whole harness, which one solver call
+# takes several minutes to close.
+FORMAL_TIMEOUT_wr_retire_prove ?= 600
+FORMAL_LIMITS = $(foreach proof,$(FORMAL_PROOFS),\
+	$(proof)=$(or $(FORMAL_TIMEOUT_$(subst :,_,$(proof))),$(FORMAL_TIMEOUT)))
 FORMAL_SBY ?= sby
 
 .PHONY: formal
@@ -17,8 +22,9 @@ formal:
 	  run=$(FORMAL_BUILD)/$${name}_$$task; log=$$run.log; \
 	  mode=$$(sed -n "s/^$$task: *mode *//p" $(FORMAL_DIR)/$$name.sby); \
 	  depth=$$(sed -n "s/^$$task: *depth *//p" $(FORMAL_DIR)/$$name.sby); \
+	  limit=$$(printf '%s\n' $(FORMAL_LIMITS) | sed -n "s/^$$proof=//p"); \
 	  start=$$(date +%s); \
-	  timeout $(FORMAL_TIMEOUT) $(FORMAL_SBY) -f -d $$run $(FORMAL_DIR)/$$name.sby $$task \
+	  timeout $$limit $(FORMAL_SBY) -f -d $$run $(FORMAL_DIR)/$$name.sby $$task \
 	    >$$log 2>&1; code=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  case $$mode in \
@@ -29,7 +35,7 @@ formal:
 	  if [ $$code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$log; then \
 	    echo "PASS $$name $$task ($$scope, $${seconds} s)"; \
 	  elif [ $$code -eq 124 ]; then \
-	    echo "FAIL $$name $$task: timeout after $(FORMAL_TIMEOUT) s ($$log)"; status=1; \
+	    echo "FAIL $$name $$task: timeout after $$limit s ($$log)"; status=1; \
 	  else \
 	    verdict=$$(grep -o 'DONE ([A-Z]*' $$log | tail -1 | sed 's/DONE (//'); \
 	    echo "FAIL $$name $$task: $${verdict:-no verdict} ($$log)"; \

@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 16
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 14
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc --syn bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -13,6 +13,8 @@ module atw_wr_retire_twins_chk (
     input logic                   b_fire,
     input logic [            1:0] b_slot,
     input logic [            4:0] pending             [4],
+    input logic                   slot_valid          [4],
+    input logic                   retire,
     input logic                   m_retire_valid,
     input logic [`ATW_BAND_W-1:0] m_retire_band,
     input logic                   m_retire_read_error,
@@ -101,6 +103,23 @@ module atw_wr_retire_twins_chk (
 
   wire head_done = (band_count != 0) && band_issued[band_head] && (band_bursts[band_head] == 0);
 
+  // Bands still in the slot table: live, except the one being reported as retired
+  logic [BAND_TABLE-1:0] band_held;
+  logic                  free_slots_idle;
+
+  always_comb begin
+    for (int index = 0; index < BAND_TABLE; index++) begin
+      band_held[index] = (4'(3'(index) - band_head) < band_count)
+          && !(m_retire_valid && 3'(index) == band_head);
+    end
+    free_slots_idle = 1'b1;
+    for (int slot = 0; slot < 4; slot++) begin
+      if (!band_held[slot] && !band_held[slot+4] && (slot_valid[slot] || pending[slot] != 0)) begin
+        free_slots_idle = 1'b0;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !head_done || m_retire_valid) begin
       retire_wait <= '0;
@@ -130,6 +149,24 @@ module atw_wr_retire_twins_chk (
   assert property (@(posedge clk) disable iff (!rst_n) int'(retire_wait) <= RETIRE_WAIT_LIMIT)
   else $error("atw_wr_retire: finished band not retired");
 
+  a_retire_wait_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_wait == 0 || (retire_wait == 1 && m_retire_valid))
+  else $error("atw_wr_retire: finished band waited more than one cycle");
+
+  a_retire_when_done :
+  assert property (@(posedge clk) disable iff (!rst_n) head_done && !m_retire_valid |-> retire)
+  else $error("atw_wr_retire: finished head band not retiring");
+
+  a_retire_closed_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_retire_valid |-> new_band || current_index != band_head)
+  else $error("atw_wr_retire: band %0d retired while it still takes tiles", m_retire_band);
+
+  a_free_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) free_slots_idle)
+  else $error("atw_wr_retire: a slot with no band in it is valid or has bursts pending");
+
   a_pending_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> pending[b_slot] != 0)
   else $error("atw_wr_retire: response for slot %0d with no burst pending", b_slot);
@@ -155,6 +192,8 @@ bind atw_wr_retire atw_wr_retire_twins_chk u_atw_wr_retire_twins_chk (
     .b_fire              (b_fire),
     .b_slot              (b_slot),
     .pending             (slot_pending_reg),
+    .slot_valid          (slot_valid_reg),
+    .retire              (retire),
     .m_retire_valid      (m_retire_valid),
     .m_retire_band       (m_retire_band),
     .m_retire_read_error (m_retire_read_error),
