@@ -71,15 +71,25 @@ Running
 ``make mutants`` first runs every test named in the table on the unchanged
 RTL. A test that does not pass there leaves its rows unjudged, and the target
 fails. Then ``dv/mutants/run.sh`` takes each row: it copies ``rtl/`` to
-``build/mutants/<id>/``, links the rest of the tree, checks the old text at its
-line, replaces that line and builds and runs the named test there. A line that
-moved with an edit above it is taken where its text occurs nearest to the
-drawn line number. The rows run four at a time (``MUTANT_JOBS``).
+``build/mutants/<id>/``, checks the old text at its line, replaces that line
+and builds and runs the named test on the copy. A line that moved with an
+edit above it is taken where its text occurs nearest to the drawn line number.
+The rows run ``MUTANT_JOBS`` at a time, which defaults to ``TEST_JOBS``.
+``make check`` runs the target as its last step.
+
+Each row builds in one of ``MUTANT_JOBS`` work folders under the build folder,
+which only one row holds at a time. The folder keeps the compiled testbench
+objects from row to row, so a row rebuilds only the RTL model, in a few
+seconds. Before each build the folder takes the row's copy of ``rtl/`` and
+loses every testbench binary and result of the row before it, so no row can
+run a model built from another row's RTL. The first row in each folder pays
+for the full build (about 90 s).
 
 A unit testbench is named by its make target. For ``unit_tcache`` the runs
-use three of its configurations (16-8-64, 32-32-128 and 64-64-256) to keep a
-row near two minutes. A top-level test is named ``NAME@SEED`` or
-``NAME@SEED@BUILD``.
+use three of its configurations (16-8-64, 32-32-128 and 64-64-256). A
+top-level test is named ``NAME@SEED`` or ``NAME@SEED@BUILD``. A killed row
+names the shortest test we found that kills it, which for twelve rows is not
+the test named at the draw (see Results).
 
 ===========  ================================================================
 result       meaning
@@ -95,14 +105,14 @@ GONE         the old text is no longer in the file, so the row leaves the
              table
 ===========  ================================================================
 
-A survivor can instead be proved equivalent to the unchanged RTL. The proofs
-are the eqy files of ``dv/mutants/eqy/``, one per row and named by its id.
-``make mutants-equivalence`` runs them alone, and ``make mutants`` runs them
-after the rows. Each proof applies the row to a copy of ``rtl/`` with
-``run.sh --apply``, takes the copy as gate and the unchanged RTL as gold, and
-reads only the module that holds the line, with its large submodules read as
-black boxes (they are the same on both sides). A proof passes only when eqy
-reports every partition proved within ``MUTANT_PROOF_TIMEOUT`` (600 s).
+A survivor can instead be proved equivalent to the unchanged RTL, by an eqy
+file in ``dv/mutants/eqy/`` or a SymbiYosys miter in ``dv/mutants/miter/``,
+named by the row's id. ``make mutants-equivalence`` runs the proofs alone, and
+``make mutants`` runs them after the rows. Each proof applies the row to a copy
+of ``rtl/`` with ``run.sh --apply`` and compares the module that holds the line
+with the unchanged one. A proof passes only when eqy reports every partition
+proved, or when SymbiYosys closes the miter by k-induction, within
+``MUTANT_PROOF_TIMEOUT`` (600 s).
 
 The target prints ``N killed, N survived (N proved equivalent), N not built``
 and fails on a survivor with neither a proof nor a waiver, on any other result
@@ -113,61 +123,84 @@ Results
 -------
 
 The table was drawn at the commit before it, with 15 control and 15 data
-lines. Every row built. Twelve lines (in ``atw_setup_grid.v``,
-``atw_regs.v``, ``atw_setup_math.v`` and the texture cache) have moved since
-the draw and are taken at the nearest place of their text. Note that m08 is the reset value of ``emit_first_reg``,
-because the other assignment of 0 to that register differs in its spacing.
+lines. Every row built. Thirteen lines (in ``atw_setup_grid.v``,
+``atw_regs.v``, ``atw_setup_math.v``, ``atw_sched.v`` and the texture cache)
+have moved since the draw and are taken at the nearest place of their text.
+Note that m08 is the reset value of ``emit_first_reg``, because the other
+assignment of 0 to that register differs in its spacing.
 
-The last full run (``make mutants`` with two rows at a time, 30 minutes) ended
-with ``24 killed, 6 survived (2 proved equivalent), 0 not built``. The target
-fails, because m08 and m18 have neither a proof nor a waiver.
+The last full run ended with ``24 killed, 6 survived (4 proved equivalent), 0
+not built`` and passed. Every kill came from a ``FAIL`` verdict or a bound
+assertion.
 
-====  ===================  ========  ==============  =====================  ==========
-id    file                 class     operator        test                   result
-====  ===================  ========  ==============  =====================  ==========
-m01   atw_regs_check.v     control   zero_to_one     commit_rules@1         killed
-m02   atw_setup_grid.v     control   eq_to_ne        transparent@1          killed
-m03   atw_wr_retire.v      control   one_to_zero     write_error@1          killed
-m04   atw_regs_config.v    control   eq_to_ne        frame_small@1          killed
-m05   atw_setup_math.v     control   eq_to_ne        unit_setup_math        killed
-m06   atw_tcache_data.v    control   zero_to_one     unit_tcache            killed
-m07   atw_fetch.v          control   and_to_or       frame_small@1          killed
-m08   atw_setup_grid.v     control   zero_to_one     frame_small@1          survived
-m09   atw_tcache_data.v    control   zero_to_one     unit_tcache            killed
-m10   atw_regs.v           control   zero_to_one     soft_reset_traffic@1   killed
-m11   atw_regs.v           control   zero_to_one     frame_stale@1          killed
-m12   atw_setup_math.v     control   zero_to_one     unit_setup_math        killed
-m13   atw_setup_grid.v     control   eq_to_ne        frame_small@1          killed
-m14   atw_regs_config.v    control   zero_to_one     regs_reset_values@1    killed
-m15   atw_regs.v           control   not_removed     regs_access@1          killed
-m16   atw_setup_plane.v    data      zero_to_one     frame_small@1          equivalent
-m17   atw_regs.v           data      one_to_zero     frame_small@1          killed
-m18   atw_regs_config.v    data      zero_to_one     frame_small@1          survived
-m19   atw_fetch.v          data      zero_to_one     frame_small@1          killed
-m20   atw_setup_grid.v     data      lt_to_le        frame_small@1          equivalent
-m21   atw_regs_check.v     data      bit_index       frame_small@1          waived
-m22   atw_setup_grid.v     data      not_removed     split_16@1             killed
-m23   atw_regs.v           data      zero_to_one     regs_reset_values@1    killed
-m24   atw_wr_assemble.v    data      and_to_or       frame_small@1          killed
-m25   atw_regs.v           data      or_to_and       smoke@1                waived
-m26   atw_setup_math.v     data      bit_index       unit_setup_math        killed
-m27   atw_wr_retire.v      data      eq_to_ne        read_error_line@1      killed
-m28   atw_tcache_tag.v     data      eq_to_ne        unit_tcache            killed
-m29   atw_wr_assemble.v    data      or_to_and       read_error_line@1      killed
-m30   atw_sched.v          data      one_to_zero     frame_small@1          killed
-====  ===================  ========  ==============  =====================  ==========
+====  ===================  ========  ==============  ===========================  ==========
+id    file                 class     operator        test                         result
+====  ===================  ========  ==============  ===========================  ==========
+m01   atw_regs_check.v     control   zero_to_one     regs_header@1                killed
+m02   atw_setup_grid.v     control   eq_to_ne        transparent@1                killed
+m03   atw_wr_retire.v      control   one_to_zero     counters@1                   killed
+m04   atw_regs_config.v    control   eq_to_ne        regs_header@1                killed
+m05   atw_setup_math.v     control   eq_to_ne        unit_setup_math              killed
+m06   atw_tcache_data.v    control   zero_to_one     unit_tcache                  killed
+m07   atw_fetch.v          control   and_to_or       smoke@1                      killed
+m08   atw_setup_grid.v     control   zero_to_one     frame_small@1                equivalent
+m09   atw_tcache_data.v    control   zero_to_one     unit_tcache                  killed
+m10   atw_regs.v           control   zero_to_one     soft_reset_traffic@1         killed
+m11   atw_regs.v           control   zero_to_one     regs_reset_values@1          killed
+m12   atw_setup_math.v     control   zero_to_one     unit_setup_math              killed
+m13   atw_setup_grid.v     control   eq_to_ne        counters@1                   killed
+m14   atw_regs_config.v    control   zero_to_one     regs_reset_values@1          killed
+m15   atw_regs.v           control   not_removed     regs_access@1                killed
+m16   atw_setup_plane.v    data      zero_to_one     frame_small@1                equivalent
+m17   atw_regs.v           data      one_to_zero     first_access_after_reset@1   killed
+m18   atw_regs_config.v    data      zero_to_one     frame_small@1                equivalent
+m19   atw_fetch.v          data      zero_to_one     counters@1                   killed
+m20   atw_setup_grid.v     data      lt_to_le        frame_small@1                equivalent
+m21   atw_regs_check.v     data      bit_index       frame_small@1                waived
+m22   atw_setup_grid.v     data      not_removed     split_16@1                   killed
+m23   atw_regs.v           data      zero_to_one     regs_reset_values@1          killed
+m24   atw_wr_assemble.v    data      and_to_or       counters@1                   killed
+m25   atw_regs.v           data      or_to_and       smoke@1                      waived
+m26   atw_setup_math.v     data      bit_index       unit_setup_math              killed
+m27   atw_wr_retire.v      data      eq_to_ne        counters@1                   killed
+m28   atw_tcache_tag.v     data      eq_to_ne        unit_tcache                  killed
+m29   atw_wr_assemble.v    data      or_to_and       read_error_last_tile@1       killed
+m30   atw_sched.v          data      one_to_zero     counters@1                   killed
+====  ===================  ========  ==============  ===========================  ==========
 
-Control rows were killed 14 of 15 times and data rows 10 of 15 times. Every
-kill came from a ``FAIL`` verdict or a bound assertion. m10 was killed once
-``soft_reset_traffic`` passed on the unchanged RTL: it expects ``LAST_BAND``
-to read 0 after a soft reset and reads 0x80000000.
+Control rows were killed 14 of 15 times and data rows 10 of 15 times.
+
+We ran the killed top-level rows against the short tests ``smoke``,
+``first_access_after_reset``, ``regs_reset_values``, ``regs_header``,
+``counters``, ``commit_rules``, ``read_error_last_tile`` and
+``transparent``, each on the rows whose own test takes longer. Where one of
+them also killed the row, the row now names it. That changed the test of m01
+(``commit_rules``), m03 (``write_error``), m04, m07, m13, m17, m19, m24 and m30
+(``frame_small``), m11 (``frame_stale``) and m27 and m29
+(``read_error_line``). On the unchanged RTL ``frame_small`` takes 24 s,
+``counters`` 4 s and the register tests about 1 s.
+
+The whole target, baselines and proofs included, was timed on the shared
+8-core machine with the default jobs, with two rows at a time, and held to
+two of its cores with ``TEST_JOBS=2 MUTANT_JOBS=2``. Every run started from an
+empty build folder, so every work folder paid for its first build. The
+results above are those of the run with two rows at a time on 8 cores, which
+was the last.
+
+================================  ================================  ===========
+cores                             command                           time
+================================  ================================  ===========
+8, four rows at a time            ``make mutants``                  5 min 15 s
+8, two rows at a time             ``make mutants TEST_JOBS=2``      7 min 52 s
+2, two rows at a time             ``taskset -c 0,1 make mutants``   10 min 17 s
+================================  ================================  ===========
 
 Equivalence proofs
 ------------------
 
 The first attempts let eqy split each module into a partition per register
 bit (more than 5,000 in ``atw_regs_config``), which took 7 to 12 minutes.
-Two proofs now finish:
+Four proofs now finish:
 
 - m20 (``<`` becomes ``<=`` in the y0 minimum of a union) is proved on
   ``atw_setup_grid`` with ``atw_project`` and ``atw_fifo`` as black boxes.
@@ -180,18 +213,40 @@ Two proofs now finish:
   Both sides start from all flops at 0, and PDR proves the ports equal for
   every input sequence, resets included. The same file fails when the value
   loaded at the start of a band is changed instead.
+- m08 and m18 are proved by miters, described below.
 
-m08 is the same kind of fault in ``atw_setup_grid``. The whole-module PDR
-proof did not finish in 5 minutes, so it has no proof. ``emit_first_reg`` is
-set in the idle state, which follows every reset, and is read only in the emit
-state, so we still expect it to be equivalent.
+A miter instantiates the unchanged module and the mutated one, renamed with
+the suffix ``_mutant``, on the same inputs, and asserts that every output port
+is equal in every cycle. Both copies start from the same state, which is
+otherwise free, and reset may come in any cycle or never. A large submodule
+that the line does not touch is replaced by a stand-in with free outputs
+(``atw_project_cut.sv``, ``atw_regs_check_cut.sv``), the outputs are assumed
+equal in the two copies, and the inputs of the two stand-ins are asserted
+equal, which is what makes the cut sound. Each miter also asserts, as its
+strengthening invariant, that the two copies hold the same value in every
+register. Boolector closes both miters by k-induction at depth 2 (base case and
+induction step) in 10 to 20 seconds. Yices had not finished the base case of
+the m18 miter after 7 minutes.
 
-m18 (default of the shadow read mux) has no proof either. Its register-level
-proof fails at ``read_data``, because ``config_hit`` and the address decode
-wires are matched and cut, which makes ``config_hit`` free of the address. A
-proof with those nets unmatched was not finished. Every address that sets
-``config_hit`` selects a shadow word (3 shared words and 27 per eye), so we
-expect it to be equivalent as well.
+- m08 sets the reset value of ``emit_first_reg`` to 1. The miter holds the
+  whole ``atw_setup_grid`` with its descriptor FIFO and cuts
+  ``atw_project``. Its invariant lets ``emit_first_reg`` differ only while the
+  sequencer is idle. The register is set to 1 in every idle cycle, which
+  follows each reset, and is read only while emitting, so the ports of the
+  module never show the reset value.
+- m18 sets the default of the shadow read mux to all ones. The miter holds
+  ``atw_regs_config`` and cuts ``atw_regs_check``. ``read_data`` is 0 unless
+  ``config_hit`` is set, and every address that sets it selects one of the 57
+  shadow words (3 shared and 27 per eye), so the default never reaches the
+  port. We did not need to go up to ``atw_regs``, because the fault does not
+  show at the ports of ``atw_regs_config`` for any input.
+
+Each miter was shown to fail on a planted fault. With the read loop of the
+m18 copy stopped one word short, so that the last right-eye word falls to the
+default, the miter fails on ``read_data`` in its base case. With the idle
+assignment of ``emit_first_reg`` set to 0 in the m08 copy, it fails on the
+register invariant at step 1, and with ``emit_first_reg`` left out of the
+descriptor it fails on ``m_desc_first_of_eye``.
 
 Waivers
 -------

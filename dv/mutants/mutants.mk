@@ -10,7 +10,9 @@ MUTANT_PROOF_TIMEOUT ?= 600
 mutant_rows = awk -F'\t' '!/^\#/ && $$1 != "id" && NF' $(MUTANT_TABLE)
 MUTANT_IDS = $(shell $(mutant_rows) | cut -f1)
 MUTANT_TESTS = $(sort $(shell $(mutant_rows) | cut -f9))
-MUTANT_PROOFS = $(basename $(notdir $(wildcard dv/mutants/eqy/*.eqy)))
+MUTANT_EQY_PROOFS = $(basename $(notdir $(wildcard dv/mutants/eqy/*.eqy)))
+MUTANT_MITER_PROOFS = $(basename $(notdir $(wildcard dv/mutants/miter/*.sby)))
+MUTANT_PROOFS = $(MUTANT_EQY_PROOFS) $(MUTANT_MITER_PROOFS)
 MUTANT_PROOF_DIR = $(MUTANT_DIR)/equivalence
 baseline_id = baseline-$(subst @,+,$(1))
 
@@ -53,14 +55,14 @@ mutant-baselines: $(foreach test,$(MUTANT_TESTS),$(MUTANT_DIR)/$(call baseline_i
 mutant-runs: $(foreach id,$(MUTANT_IDS),$(MUTANT_DIR)/$(id)/result)
 
 $(MUTANT_DIR)/baseline-%/result:
-	@MUTANT_BUILD=$(MUTANT_DIR) dv/mutants/run.sh --baseline $(subst +,@,$*)
+	@MUTANT_BUILD=$(MUTANT_DIR) MUTANT_SLOTS=$(MUTANT_JOBS) dv/mutants/run.sh --baseline $(subst +,@,$*)
 
 $(MUTANT_DIR)/%/result:
-	@MUTANT_BUILD=$(MUTANT_DIR) dv/mutants/run.sh $*
+	@MUTANT_BUILD=$(MUTANT_DIR) MUTANT_SLOTS=$(MUTANT_JOBS) dv/mutants/run.sh $*
 
 # EQUIVALENCE PROOFS
-# A survivor with a proof in dv/mutants/eqy/ is compared with the unchanged RTL, the mutated copy as
-# gate. A proof that fails or runs out of time leaves the row a survivor.
+# A survivor with a proof in dv/mutants/eqy/ or dv/mutants/miter/ is compared with the unchanged
+# RTL, the mutated copy as gate. A proof that fails or runs out of time leaves the row a survivor.
 mutant-proofs: $(foreach id,$(MUTANT_PROOFS),$(MUTANT_PROOF_DIR)/$(id)/result)
 
 mutants-equivalence:
@@ -79,3 +81,16 @@ $(MUTANT_PROOF_DIR)/%/result: dv/mutants/eqy/%.eqy
 	      </dev/null >eqy.log 2>&1) && grep -q 'Successfully proved designs equivalent' $$dir/eqy.log; \
 	then result=PROVED; else result=NOT_PROVED; fi; \
 	echo "$* $$result $$(grep -m1 -E 'Failed to prove|DONE' $$dir/eqy.log | cut -c1-120)" | tee $@
+
+# A miter holds the original module and the mutated one, renamed, and must close by k-induction.
+$(MUTANT_PROOF_DIR)/%/result: dv/mutants/miter/%.sby dv/mutants/miter/%_miter.sv
+	@MUTANT_BUILD=$(MUTANT_PROOF_DIR) dv/mutants/run.sh --apply $* >/dev/null
+	@dir=$(MUTANT_PROOF_DIR)/$*; ln -sfn $(abspath rtl) $$dir/gold; \
+	file=$$($(mutant_rows) | awk -F'\t' -v id=$* '$$1 == id { print $$2 }'); \
+	module=$$(basename $$file .v); depth=$$(sed -n 's/^depth *//p' $<); \
+	sed -E "s/^module $$module\b/module $${module}_mutant/" $$dir/$$file >$$dir/$${module}_mutant.v; \
+	cp $< $$dir/$*.sby; start=$$(date +%s); \
+	if (cd $$dir && timeout $(MUTANT_PROOF_TIMEOUT) sby -f -d proof $*.sby </dev/null >sby.log 2>&1) && \
+	    grep -q 'DONE (PASS, rc=0)' $$dir/sby.log && grep -q 'successful proof by k-induction' $$dir/sby.log; \
+	then result=PROVED; else result=NOT_PROVED; fi; \
+	echo "$* $$result k-induction at depth $$depth, $$(( $$(date +%s) - start )) s" | tee $@

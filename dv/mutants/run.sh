@@ -11,6 +11,7 @@ table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 build=${MUTANT_BUILD:-$root/build/mutants}
 timeout_s=${MUTANT_TIMEOUT:-300}
 make_jobs=${MUTANT_MAKE_JOBS:-1}
+slots=${MUTANT_SLOTS:-1}
 tcache_configs=${MUTANT_TCACHE_CONFIGS:-16-8-64 32-32-128 64-64-256}
 
 # ROW
@@ -110,8 +111,42 @@ verdict() {
   fi
 }
 
+# WORK FOLDER
+# Rows build and run in one of MUTANT_SLOTS work folders, each held by one row at a time. A work
+# folder keeps its compiled testbench objects from row to row, so a row only rebuilds the RTL
+# model. The row's RTL replaces the folder's own, and every product of the last build is removed
+# first, so that nothing built from another row's RTL can be run.
+slot=""
+for number in $(seq 1 "$slots"); do
+  exec 9>"$build/slot$number.lock"
+  if flock -n 9; then
+    slot=$build/slot$number
+    break
+  fi
+done
+if [ -z "$slot" ]; then
+  number=$((RANDOM % slots + 1))
+  exec 9>"$build/slot$number.lock"
+  flock 9
+  slot=$build/slot$number
+fi
+
+mkdir -p "$slot/build"
+for entry in "$root"/*; do
+  name=$(basename "$entry")
+  case $name in
+    rtl | build) ;;
+    *) ln -sfn "$entry" "$slot/$name" ;;
+  esac
+done
+rm -rf "$slot/rtl"
+cp -r "$dir/rtl" "$slot/rtl"
+find "$slot/build" -type f ! -path '*/obj*/*' -delete
+find "$slot/build" -type f -path '*/obj*/*' -perm -u+x ! -name '*.*' -delete
+echo "$id in $slot" >"$dir/slot"
+
 make_in() {
-  make --no-print-directory -C "$dir" BUILD=build JOBS="$make_jobs" "$@"
+  make --no-print-directory -C "$slot" BUILD=build JOBS="$make_jobs" "$@"
 }
 
 case $test in
@@ -126,7 +161,7 @@ case $test in
     if [ -n "$unit_binaries" ] && ! make_in $unit_binaries >"$dir/build.log" 2>&1; then
       finish NOT_BUILT "see $dir/build.log"
     fi
-    timeout "$timeout_s" make --no-print-directory -C "$dir" BUILD=build \
+    timeout "$timeout_s" make --no-print-directory -C "$slot" BUILD=build \
       TCACHE_UNIT_CONFIGS="$tcache_configs" "$test" </dev/null >"$dir/test.log" 2>&1
     code=$?
     if grep -q "no build (see" "$dir/test.log"; then
@@ -141,7 +176,7 @@ case $test in
     tag=$(echo "$test" | cut -s -d@ -f3)
     params=""
     if [ -n "$tag" ]; then
-      params=$(make --no-print-directory -s -C "$dir" -f Makefile \
+      params=$(make --no-print-directory -s -C "$slot" -f Makefile \
         -f <(printf 'print-%%:\n\t@echo $($*)\n') "print-TEST_BUILD_$tag")
       if [ -z "$params" ]; then
         finish NO_VERDICT "no parameter set $tag"
@@ -150,11 +185,11 @@ case $test in
     if ! make_in tb $params >"$dir/build.log" 2>&1; then
       finish NOT_BUILT "see $dir/build.log"
     fi
-    tb=$(ls "$dir"/build/tb/*/Vatw_top 2>/dev/null | head -n 1)
+    tb=$(ls "$slot"/build/tb/*/Vatw_top 2>/dev/null | head -n 1)
     if [ ! -x "$tb" ]; then
-      finish NOT_BUILT "no testbench in $dir/build/tb"
+      finish NOT_BUILT "no testbench in $slot/build/tb"
     fi
-    (cd "$dir" && timeout "$timeout_s" "$tb" --test "$name" --seed "$seed" +case="$dir/case" \
+    (cd "$slot" && timeout "$timeout_s" "$tb" --test "$name" --seed "$seed" +case="$dir/case" \
       </dev/null >"$dir/test.log" 2>&1)
     code=$?
     result=$(verdict $code "$dir/test.log" "PASS $name")
