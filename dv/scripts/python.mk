@@ -20,9 +20,8 @@ $(PYTHON_READY): $(PYTHON_REQUIREMENTS)
 	@$(PYTHON) -m pip install --quiet --no-cache-dir --disable-pip-version-check \
 	  -r $(PYTHON_REQUIREMENTS) || \
 	  { echo "python-env: installing $(PYTHON_REQUIREMENTS) failed"; exit 1; }
-	@$(PYTHON) -c 'import numpy, scipy' || \
+	@$(PYTHON) -c 'import numpy, scipy; print("python-env:", numpy.__version__, scipy.__version__)' || \
 	  { echo "python-env: NumPy or SciPy does not import after the install"; exit 1; }
-	@$(PYTHON) -c 'import numpy, scipy; print("python-env:", numpy.__version__, scipy.__version__)'
 	@touch $@
 
 model_scipy: $(PYTHON_READY)
