@@ -8,6 +8,9 @@ LDC_TESTS ?= smoke@1 smoke@2 identity_1080@1 lens_profile@1 \
 	smoke@1@w64 smoke@1@w256 grid_16@1@w64 grid_16@1@w256 \
 	split_offsets@1@r8 split_offsets@1@c8 split_offsets@1@c32 edges@1@r64
 
+# Test files of a group add their entries and parameter sets in a list of their own.
+include $(sort $(wildcard dv/ldc/tb/tests_*.mk))
+
 # PARAMETER SETS
 LDC_TEST_BUILD_w64 := AXI_DATA_WIDTH=64
 LDC_TEST_BUILD_w256 := AXI_DATA_WIDTH=256
