@@ -64,10 +64,10 @@ RESULTS := $(BUILD)/test/results
 .PHONY: check lint elab test tb tests-only units-only versions clean
 
 # Every step runs, so one failure does not hide another. The engine's steps come first, then
-# the lens corrector's.
+# the lens corrector's; the test step runs both blocks' test lists.
 check:
 	@status=0; \
-	for step in lint elab test formal coverage mutants ldc-lint ldc-elab ldc-test ldc-units; do \
+	for step in lint elab test formal coverage mutants ldc-lint ldc-elab ldc-units; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
 	exit $$status
@@ -156,7 +156,9 @@ test:
 	expected=$(words $(TESTS) $(UNIT_TESTS)); \
 	failed=$$((expected - passed)); \
 	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$expected -gt 0 ]
+	status=0; [ $$failed -eq 0 ] && [ $$expected -gt 0 ] || status=1; \
+	$(if $(strip $(LDC_TESTS)),$(MAKE) --no-print-directory ldc-test || status=1;) \
+	exit $$status
 
 versions:
 	@$(TOOL_VERSIONS)

@@ -49,7 +49,7 @@ endef
 coverage:
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)/data
 	@$(if $(COVERAGE_TESTS),$(MAKE) --no-print-directory test COVERAGE=1 \
-	  BUILD=$(COVERAGE_DIR)/build TESTS="$(COVERAGE_TESTS)" UNIT_TESTS= JOBS=$(JOBS) \
+	  BUILD=$(COVERAGE_DIR)/build TESTS="$(COVERAGE_TESTS)" UNIT_TESTS= LDC_TESTS= JOBS=$(JOBS) \
 	  TEST_JOBS=$(COVERAGE_JOBS) SIM_VERILATE="$(COVERAGE_VERILATE)"; true,true)
 	@status=0; \
 	for result in $(COVERAGE_DIR)/build/test/results/*.result; do \

@@ -19,6 +19,10 @@ LDC_TEST_BUILD_r64 := MAX_READ_BURSTS=64
 LDC_TEST_BUILD_c8 := CACHE_ROWS=8
 LDC_TEST_BUILD_c32 := CACHE_ROWS=32
 
+# Entries that fail on the present RTL, each a known issue of the README. They still run and
+# are reported, and do not fail the list.
+LDC_KNOWN_FAILURES ?=
+
 # Tests whose run is followed by a check of the files they leave in their case folder
 LDC_TEST_CASE_CHECK_lens_profile = $(PYTHON) dv/scripts/ldc_compare_scipy.py
 
@@ -125,5 +129,13 @@ ldc-test:
 	@passed=$$(cat $(LDC_RESULTS)/*.result 2>/dev/null | grep -c '^PASS'); \
 	expected=$(words $(LDC_TESTS)); \
 	failed=$$((expected - passed)); \
-	echo "$$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ] && [ $$expected -gt 0 ]
+	known=0; \
+	for entry in $(LDC_KNOWN_FAILURES); do \
+	  if grep -q '^FAIL' $(LDC_RESULTS)/$$entry.result 2>/dev/null; then \
+	    echo "known issue: $$(cat $(LDC_RESULTS)/$$entry.result)"; known=$$((known + 1)); \
+	  elif grep -q '^PASS' $(LDC_RESULTS)/$$entry.result 2>/dev/null; then \
+	    echo "known issue $$entry now passes"; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed ($$known of them known issues)"; \
+	[ $$failed -eq $$known ] && [ $$expected -gt 0 ]
