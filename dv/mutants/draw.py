@@ -34,6 +34,97 @@ UNIT_TESTS = {
 }
 DEFAULT_TEST = "frame_small@1"
 
+# LENS CORRECTOR
+# The corrector has a table of its own, drawn from its own file list. Rows are spread over its
+# units, which take turns in this order within each class.
+LDC_SEED = "425"
+LDC_TABLE_HEADER = (
+    "# Deliberate test bugs of the lens corrector: each row is a one-line fault, applied by\n"
+    "# dv/mutants/run.sh to a copy of rtl/ and never to the product. A test named ldc:NAME@SEED\n"
+    "# is a top-level corrector test. Columns are tab-separated; a waiver goes in the last one.\n"
+)
+LDC_UNITS = ["regs", "frame", "mesh", "cache", "fetch", "filter", "out"]
+LDC_UNIT_OF = {"atw_ldc_async_fifo": "out"}  # name does not start with its unit
+LDC_LEFT_OUT = {
+    "rtl/atw_sync.v",
+    "rtl/atw_ldc_top.v",
+    "rtl/atw_ldc_vsync_sync.v",
+    "rtl/atw_ldc_reset_bridge.v",
+}
+LDC_UNIT_TESTS = {"cache": "ldc-unit-cache"}
+LDC_DEFAULT_TEST = "ldc:grid_16@1"
+
+# Generate branches that the default build leaves out run on a parameter set that builds them.
+# A branch that no parameter set of the tests builds is left out.
+LDC_BRANCH_TESTS = {
+    ("rtl/atw_ldc_mesh_rows.v", "gen_two_points"): "ldc:grid_16@1@w256",
+    ("rtl/atw_ldc_mesh_rows.v", "gen_half_point"): "ldc:grid_16@1@w64",
+    ("rtl/atw_ldc_regs.v", "gen_full"): None,
+    ("rtl/atw_ldc_fetch.v", "gen_low_address"): None,
+}
+
+BLOCKS = {
+    "engine": {
+        "files": "rtl/atw.f",
+        "macros": "rtl/macros.f",
+        "left_out": TABLE_FILES,
+        "table": "dv/mutants/mutants.tsv",
+        "header": TABLE_HEADER,
+        "seed": SEED,
+        "prefix": "m",
+    },
+    "ldc": {
+        "files": "rtl/ldc.f",
+        "macros": "rtl/ldc_macros.f",
+        "left_out": LDC_LEFT_OUT,
+        "table": "dv/mutants/ldc_mutants.tsv",
+        "header": LDC_TABLE_HEADER,
+        "seed": LDC_SEED,
+        "prefix": "l",
+    },
+}
+
+
+def ldc_unit(path):
+    module = os.path.splitext(os.path.basename(path))[0]
+    if module in LDC_UNIT_OF:
+        return LDC_UNIT_OF[module]
+    for unit in LDC_UNITS:
+        if module == "atw_ldc_" + unit or module.startswith("atw_ldc_%s_" % unit):
+            return unit
+    return None
+
+
+def block_labels(path):
+    """Labels of the named blocks around each line of a file, outermost first."""
+    labels = []
+    stack = []
+    with open(path) as handle:
+        for text in handle:
+            labels.append([label for label in stack if label])
+            for match in re.finditer(r"\bbegin\b(\s*:\s*(\w+))?|\bend\b", strip_comment(text)):
+                if match.group(0).startswith("begin"):
+                    stack.append(match.group(2))
+                elif stack:
+                    stack.pop()
+    return labels
+
+
+def unit_and_test(block, root, path, number):
+    """Unit and test of a line, or None for a line that no test build elaborates."""
+    module = os.path.splitext(os.path.basename(path))[0]
+    if block != "ldc":
+        return module, UNIT_TESTS.get(module, DEFAULT_TEST)
+    unit = ldc_unit(path)
+    test = LDC_UNIT_TESTS.get(unit, LDC_DEFAULT_TEST)
+    for label in block_labels(os.path.join(root, path))[int(number) - 1]:
+        if (path, label) in LDC_BRANCH_TESTS:
+            test = LDC_BRANCH_TESTS[(path, label)]
+    if test is None:
+        return None
+    return unit, test
+
+
 # CLASSIFIER
 # A name is control when one of its underscore-separated words is in this list, after the
 # _reg and _next suffixes are removed.
@@ -188,10 +279,28 @@ OPERATORS = [
 ]
 
 
+LITERAL = re.compile(r"\d*'[sS]?[bdhoBDHO][0-9a-fA-F_xzXZ]+")
+PARAMETER = re.compile(r"^[A-Z][A-Z0-9_]*$")
+
+
+def is_elaboration_condition(code):
+    """A condition on parameters alone, such as a generate branch or a depth guard."""
+    condition = CONDITION.match(code)
+    if not condition:
+        return False
+    expression = re.sub(r"\bbegin\b.*$", "", code[condition.end():])
+    names = IDENTIFIER.findall(LITERAL.sub("", expression))
+    return bool(names) and all(PARAMETER.match(name) for name in names)
+
+
 def mutate(line):
     """First operator of the list that applies, as (name, new line), or None."""
     code = strip_comment(line)
     comment = line[len(code):]
+    # Conditions on parameters alone are left out, because a fault there only selects another
+    # build's generate branch or stops the build.
+    if is_elaboration_condition(code):
+        return None
     for name, operator in OPERATORS:
         new_code = operator(code)
         if new_code is not None and new_code != code:
@@ -205,13 +314,17 @@ def read_file_list(path):
         return [entry.strip() for entry in handle if entry.strip() and not entry.startswith("+")]
 
 
-def candidates(root):
+def design_files(root, settings):
     primitives = set(read_file_list(os.path.join(root, "rtl/prims.f")))
-    macros = set(read_file_list(os.path.join(root, "rtl/macros.f")))
+    macros = set(read_file_list(os.path.join(root, settings["macros"])))
+    left_out = primitives | macros | settings["left_out"]
+    return [path for path in read_file_list(os.path.join(root, settings["files"]))
+            if path not in left_out]
+
+
+def candidates(root, files):
     lines = {"control": [], "data": []}
-    for path in read_file_list(os.path.join(root, "rtl/atw.f")):
-        if path in primitives or path in macros or path in TABLE_FILES:
-            continue
+    for path in files:
         in_block_comment = False
         with open(os.path.join(root, path)) as handle:
             for number, text in enumerate(handle, start=1):
@@ -254,50 +367,87 @@ def read_table(path):
     return rows
 
 
-def write_table(path, rows):
+def write_table(path, header, rows):
     with open(path, "w") as handle:
-        handle.write(TABLE_HEADER)
+        handle.write(header)
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
+def class_queues(pool, kind, block, seed):
+    """Shuffled candidates of one class: a single queue, or one per unit for the corrector."""
+    if block != "ldc":
+        return [("", iter(shuffled(pool[kind], seed + kind)))]
+    by_unit = {unit: [] for unit in LDC_UNITS}
+    for entry in pool[kind]:
+        by_unit[ldc_unit(entry.rsplit(":", 1)[0])].append(entry)
+    return [(unit, iter(shuffled(by_unit[unit], seed + kind + unit))) for unit in LDC_UNITS]
+
+
+def next_pick(queue, block, root, taken):
+    for entry in queue:
+        path, number = entry.rsplit(":", 1)
+        with open(os.path.join(root, path)) as handle:
+            line = handle.read().split("\n")[int(number) - 1]
+        mutation = mutate(line)
+        if mutation is None or (path, line.strip()) in taken:
+            continue
+        unit_test = unit_and_test(block, root, path, number)
+        if unit_test is None:
+            continue
+        return path, number, line, mutation, unit_test
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--root", default=".", help="repository root")
-    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="engine")
+    parser.add_argument("--table", help="table to extend (default: the block's own)")
+    parser.add_argument("--seed", help="random source (default: the block's own)")
     parser.add_argument("--count", type=int, default=PER_CLASS, help="new rows per class")
     parser.add_argument("--list", action="store_true", help="print the candidates and stop")
     args = parser.parse_args()
 
     root = args.root
-    pool = candidates(root)
+    settings = BLOCKS[args.block]
+    table = args.table or settings["table"]
+    seed = args.seed or settings["seed"]
+    files = design_files(root, settings)
+    if args.block == "ldc":
+        strays = [path for path in files if ldc_unit(path) is None]
+        if strays:
+            print("no unit for %s" % " ".join(strays), file=sys.stderr)
+            return 1
+    pool = candidates(root, files)
     if args.list:
         for kind in ("control", "data"):
             for entry in pool[kind]:
                 print(kind, entry)
         return 0
 
-    # Later draws continue down the same order and only add rows.
-    rows = read_table(args.table)
+    # Later draws continue down the same order and only add rows. Units take turns across
+    # both classes, so the unit that follows the last row starts the next class.
+    rows = read_table(table)
     taken = {(row["file"], row["old"]) for row in rows}
     next_id = max([int(row["id"][1:]) for row in rows] + [0]) + 1
     for kind in ("control", "data"):
+        queues = class_queues(pool, kind, args.block, seed)
+        turn = len(rows) % len(queues)
         added = 0
-        for entry in shuffled(pool[kind], args.seed + kind):
-            if added == args.count:
-                break
-            path, number = entry.rsplit(":", 1)
-            with open(os.path.join(root, path)) as handle:
-                line = handle.read().split("\n")[int(number) - 1]
-            mutation = mutate(line)
-            if mutation is None or (path, line.strip()) in taken:
+        while added < args.count and queues:
+            queue_unit, queue = queues[turn]
+            pick = next_pick(queue, args.block, root, taken)
+            if pick is None:
+                if queue_unit:
+                    print("no more %s lines in %s" % (kind, queue_unit), file=sys.stderr)
+                del queues[turn]
+                turn = turn % len(queues) if queues else 0
                 continue
-            operator, new_line = mutation
-            unit = os.path.splitext(os.path.basename(path))[0]
+            path, number, line, (operator, new_line), (unit, test) = pick
             rows.append({
-                "id": "m%02d" % next_id,
+                "id": "%s%02d" % (settings["prefix"], next_id),
                 "file": path,
                 "line": number,
                 "unit": unit,
@@ -305,17 +455,18 @@ def main():
                 "operator": operator,
                 "old": line.strip(),
                 "new": new_line.strip(),
-                "test": UNIT_TESTS.get(unit, DEFAULT_TEST),
+                "test": test,
                 "waiver": "",
             })
             taken.add((path, line.strip()))
             next_id += 1
             added += 1
+            turn = (turn + 1) % len(queues)
         if added < args.count:
             print("only %d %s lines could be drawn" % (added, kind), file=sys.stderr)
             return 1
-    write_table(args.table, rows)
-    print("%d rows in %s" % (len(rows), args.table))
+    write_table(table, settings["header"], rows)
+    print("%d rows in %s" % (len(rows), table))
     return 0
 
 
