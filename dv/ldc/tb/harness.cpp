@@ -99,17 +99,40 @@ void Harness::power_on_reset() {
   set_display_reset(false);
 }
 
+// The model is evaluated as soon as a reset pin changes. Otherwise the next edge of the other
+// clock could come first, and the checkers would sample outputs from before the change beside
+// the new reset.
 void Harness::set_reset(bool asserted) {
   if (asserted && !reset_asserted_) reset_age_ = 0;
   reset_asserted_ = asserted;
   top_->rst_n = !asserted;
   drive_clk();
+  top_->eval();
 }
 
 void Harness::set_display_reset(bool asserted) {
   if (asserted && !display_reset_asserted_) display_reset_age_ = 0;
+  if (!asserted) {
+    display_reset_pulse_ = 0;
+    before_display_release_ = nullptr;
+  }
   display_reset_asserted_ = asserted;
   top_->display_rst_n = !asserted;
+  top_->eval();
+}
+
+void Harness::pulse_display_reset(unsigned edges, std::function<void()> before_release) {
+  if (edges == 0) fail("display reset pulse of no edges");
+  set_display_reset(true);
+  display_reset_pulse_ = edges;
+  before_display_release_ = std::move(before_release);
+}
+
+void Harness::set_reset_probe(bool on, uint32_t addr, uint32_t data) {
+  reset_probe_ = on;
+  reset_probe_addr_ = addr;
+  reset_probe_data_ = data;
+  drive_clk();
 }
 
 void Harness::set_display_clock(uint64_t period, uint64_t phase) {
@@ -143,7 +166,18 @@ void Harness::step(unsigned cycles) {
         sample_clk();
         for (auto& monitor : monitors_) monitor();
       }
-      if (display_edge) sample_display();
+      if (display_edge) {
+        sample_display();
+        for (auto& monitor : display_monitors_) monitor();
+      }
+
+      // Last edge of a display reset pulse
+      if (display_edge && display_reset_pulse_ && display_reset_age_ + 1 >= display_reset_pulse_ &&
+          before_display_release_) {
+        auto hook = std::move(before_display_release_);
+        before_display_release_ = nullptr;
+        hook();
+      }
 
       time_ = next;
       context_->time(time_);
@@ -161,7 +195,12 @@ void Harness::step(unsigned cycles) {
         drive_clk();
       }
       if (display_edge) {
+        ++display_cycle_;
         if (display_reset_asserted_) ++display_reset_age_;
+        if (display_reset_pulse_ && display_reset_age_ >= display_reset_pulse_) {
+          display_reset_pulse_ = 0;
+          set_display_reset(false);
+        }
         drive_display();
       }
       check_errors();
@@ -246,6 +285,14 @@ void Harness::drive_clk() {
   if (!reset_asserted_) {
     apb.drive(now, apb_pins);
     memory.drive(now, axi);
+  } else if (reset_probe_) {
+    apb_pins.psel = true;
+    apb_pins.penable = reset_age_ >= 1;
+    apb_pins.pwrite = true;
+    apb_pins.paddr = reset_probe_addr_;
+    apb_pins.pwdata = reset_probe_data_;
+    apb_pins.pstrb = 0xf;
+    axi.arready = true;
   }
 
   t.s_apb_psel = apb_pins.psel;

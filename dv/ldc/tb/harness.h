@@ -70,12 +70,20 @@ class Harness {
   void power_on_reset();  // rst_n and display_rst_n together
   void set_reset(bool asserted);
   void set_display_reset(bool asserted);
+  // display_rst_n from now for exactly this many display_clk edges. The hook runs before the
+  // display agent drives the last edge in reset, so a vsync or TREADY that it sets up is on
+  // the pins in the first display cycle after the release.
+  void pulse_display_reset(unsigned edges, std::function<void()> before_release = nullptr);
   bool in_reset() const { return reset_asserted_; }
   bool in_display_reset() const { return display_reset_asserted_; }
+  // While rst_n is low, an APB write to addr (setup, then access) and ARREADY high, so that a
+  // PREADY or ARVALID in reset would complete a transfer
+  void set_reset_probe(bool on, uint32_t addr = 0, uint32_t data = 0);
   // New display clock from the next edge on the phase grid
   void set_display_clock(uint64_t period, uint64_t phase);
   uint64_t time() const { return time_; }
   uint64_t cycle() const { return cycle_; }
+  uint64_t display_cycle() const { return display_cycle_; }  // display_clk edges
   void step(unsigned cycles = 1);
   bool run_until(const std::function<bool()>& done, uint64_t limit);
   void wait_for(const std::function<bool()>& done, uint64_t limit, const std::string& what);
@@ -83,6 +91,10 @@ class Harness {
 
   // Called every cycle just before the rising clk edge, after the agents have sampled
   void add_monitor(std::function<void()> monitor) { monitors_.push_back(std::move(monitor)); }
+  // Called at every display_clk edge just before it rises, after the display agent has sampled
+  void add_display_monitor(std::function<void()> monitor) {
+    display_monitors_.push_back(std::move(monitor));
+  }
 
   // CHECKS
   [[noreturn]] void fail(const std::string& reason);
@@ -114,6 +126,7 @@ class Harness {
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vatw_ldc_top> top_;
   uint64_t cycle_ = 0;
+  uint64_t display_cycle_ = 0;
   uint64_t time_ = 0;
   bool clk_high_ = false;
   bool trace_ = false;  // AR and R beats to stdout
@@ -121,7 +134,13 @@ class Harness {
   bool display_reset_asserted_ = false;
   unsigned reset_age_ = 0;          // clk edges
   unsigned display_reset_age_ = 0;  // display_clk edges
+  unsigned display_reset_pulse_ = 0;  // edges of a pulse in progress, 0 for none
+  std::function<void()> before_display_release_;
+  bool reset_probe_ = false;
+  uint32_t reset_probe_addr_ = 0;
+  uint32_t reset_probe_data_ = 0;
   std::vector<std::function<void()>> monitors_;
+  std::vector<std::function<void()>> display_monitors_;
 };
 
 // TEST REGISTRY

@@ -1,0 +1,994 @@
+#include <algorithm>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vatw_ldc_top.h"
+#include "harness.h"
+#include "ldc_mesh.h"
+#include "ldc_model.h"
+#include "scenario.h"
+
+namespace {
+
+constexpr uint64_t kHigh = kAxiAddrWidth > 38 ? 0x20'0000'0000ull : 0;
+constexpr uint64_t kSourceBase = kHigh + 0x0100'0000;
+constexpr uint64_t kMeshBase = kHigh + 0x0800'0000;
+constexpr uint64_t kSecondSourceBase = kHigh + 0x1000'0000;
+constexpr uint64_t kSecondMeshBase = kHigh + 0x1800'0000;
+
+constexpr unsigned kLatency = 160;
+constexpr unsigned kSlowLatency = 1500;
+constexpr double kArreadyGap = 0.5;
+
+// A clk-side reset reaches the read end of the output FIFO through a two-flop synchronizer,
+// so pixels already there may still leave for a few display cycles. Beats within this many
+// display edges of the first clk edge in reset are taken as the cut frame's own.
+constexpr uint64_t kResetCrossingEdges = 4;
+
+// REGISTERS
+
+uint32_t read_register(Harness& harness, uint32_t offset) {
+  bool slverr = false;
+  uint32_t value = harness.apb.read(offset, &slverr);
+  harness.check(!slverr, "PSLVERR on a read of " + hex(offset, 3));
+  return value;
+}
+
+void write_register(Harness& harness, uint32_t offset, uint32_t value) {
+  bool slverr = false;
+  harness.apb.write(offset, value, 0xf, &slverr);
+  harness.check(!slverr, "PSLVERR on a write to " + hex(offset, 3));
+}
+
+void expect_register(Harness& harness, uint32_t offset, uint32_t value, const std::string& name) {
+  uint32_t seen = read_register(harness, offset);
+  harness.check(seen == value, name + " reads " + hex(seen) + ", expected " + hex(value));
+}
+
+struct ShadowRegister {
+  uint32_t offset;
+  const char* name;
+};
+
+const ShadowRegister kShadow[] = {
+    {ATW_LDC_REG_SRC_BASE_LO, "SRC_BASE_LO"},   {ATW_LDC_REG_SRC_BASE_HI, "SRC_BASE_HI"},
+    {ATW_LDC_REG_SRC_PITCH, "SRC_PITCH"},       {ATW_LDC_REG_SRC_SIZE, "SRC_SIZE"},
+    {ATW_LDC_REG_OUT_SIZE, "OUT_SIZE"},         {ATW_LDC_REG_MESH_BASE_LO, "MESH_BASE_LO"},
+    {ATW_LDC_REG_MESH_BASE_HI, "MESH_BASE_HI"}, {ATW_LDC_REG_MESH_PITCH, "MESH_PITCH"},
+    {ATW_LDC_REG_MESH_GRID, "MESH_GRID"},       {ATW_LDC_REG_ERROR_COLOUR, "ERROR_COLOUR"},
+};
+
+std::vector<uint32_t> shadow_values(const LdcConfig& config) {
+  return {uint32_t(config.src_base),
+          uint32_t(config.src_base >> 32),
+          config.src_pitch,
+          config.src_width | config.src_height << 16,
+          config.out_width | config.out_height << 16,
+          uint32_t(config.mesh_base),
+          uint32_t(config.mesh_base >> 32),
+          config.mesh_pitch,
+          config.grid_spacing,
+          config.error_colour};
+}
+
+void write_shadow(Harness& harness, const LdcConfig& config) {
+  std::vector<uint32_t> values = shadow_values(config);
+  for (size_t i = 0; i < values.size(); ++i) write_register(harness, kShadow[i].offset, values[i]);
+}
+
+void expect_shadow(Harness& harness, const LdcConfig& config, const std::string& when) {
+  std::vector<uint32_t> values = shadow_values(config);
+  for (size_t i = 0; i < values.size(); ++i)
+    expect_register(harness, kShadow[i].offset, values[i],
+                    std::string(kShadow[i].name) + " " + when);
+}
+
+void expect_counters(Harness& harness, uint32_t value, const std::string& when) {
+  for (unsigned k = 0; k < ATW_LDC_COUNTERS; ++k)
+    expect_register(harness, ATW_LDC_REG_COUNTER(k), value,
+                    "counter " + hex(ATW_LDC_REG_COUNTER(k), 3) + " " + when);
+}
+
+// Every register that rst_n sets, but the shadow set, which the caller checks
+void expect_reset_state(Harness& harness, const std::string& when) {
+  expect_register(harness, ATW_LDC_REG_ID, ATW_LDC_ID_VALUE, "ID " + when);
+  expect_register(harness, ATW_LDC_REG_CTRL, 0, "CTRL " + when);
+  expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS " + when);
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, 0, "COMMIT_STATUS " + when);
+  expect_register(harness, ATW_LDC_REG_LAST_FRAME, 0, "LAST_FRAME " + when);
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW, 0, "IRQ_RAW " + when);
+  expect_register(harness, ATW_LDC_REG_IRQ_ENABLE, 0, "IRQ_ENABLE " + when);
+  expect_register(harness, ATW_LDC_REG_READ_ERROR_INFO, 0, "READ_ERROR_INFO " + when);
+  expect_register(harness, ATW_LDC_REG_MESH_ERROR_INFO, 0, "MESH_ERROR_INFO " + when);
+  expect_counters(harness, 0, when);
+}
+
+// AXI READ SIDE
+// Reads outstanding after every clk edge, counted from the pins. The monitor also fails on
+// RREADY low outside reset, on an AR while ARs are forbidden and on irq high while a read
+// is outstanding, whenever the test asks for those.
+class ReadWatch {
+ public:
+  explicit ReadWatch(Harness& harness) : harness_(harness) {
+    harness.add_monitor([this] { sample(); });
+  }
+
+  unsigned outstanding() const { return outstanding_; }
+  unsigned mesh_outstanding() const {
+    auto it = accepted_.find(kMeshId);
+    return it == accepted_.end() ? 0 : unsigned(it->second.size());
+  }
+  // Reads outstanding after the edge of the given cycle
+  unsigned outstanding_after(uint64_t cycle) const {
+    return cycle < history_.size() ? history_[cycle] : outstanding_;
+  }
+  uint64_t ars() const { return line_ars_ + mesh_ars_; }
+  uint64_t line_ars() const { return line_ars_; }
+  uint64_t mesh_ars() const { return mesh_ars_; }
+  const std::set<uint64_t>& lines() const { return lines_; }
+  uint64_t last_r_cycle() const { return last_r_cycle_; }
+  // Cycle of the first R beat that the memory can send for a read now outstanding
+  uint64_t first_due() const {
+    uint64_t due = ~0ull;
+    for (const auto& entry : accepted_)
+      if (!entry.second.empty()) due = std::min(due, entry.second.front() + latency_);
+    return due;
+  }
+  void set_latency(unsigned latency) { latency_ = latency; }
+
+  void forbid_ar(const std::string& after) { forbid_ar_ = after; }
+  void allow_ar() { forbid_ar_.clear(); }
+  // irq must stay low while a read is outstanding, and its first rise is kept
+  void watch_irq() {
+    watch_irq_ = true;
+    irq_cycle_ = 0;
+  }
+  void unwatch_irq() { watch_irq_ = false; }
+  void set_soft_reset(bool running) { soft_reset_ = running; }
+  unsigned rready_low() const { return rready_low_; }
+  uint64_t irq_cycle() const { return irq_cycle_; }
+  // The first ARVALID after this point must meet ARREADY high
+  void expect_first_ar() {
+    first_ar_pending_ = true;
+    first_ar_cycle_ = 0;
+  }
+  uint64_t first_ar_cycle() const { return first_ar_cycle_; }
+
+ private:
+  void sample() {
+    Vatw_ldc_top& t = harness_.dut();
+    const uint64_t now = harness_.cycle();
+    if (history_.size() <= now) history_.resize(now + 1, uint16_t(outstanding_));
+
+    if (harness_.in_reset()) {
+      released_ = true;
+      accepted_.clear();
+      outstanding_ = 0;
+      history_[now] = 0;
+      return;
+    }
+
+    // Flops hold their reset values until the first edge with rst_n high, so RREADY may be low
+    // in the cycle after the release, as ARVALID may be high in the cycle before the assertion
+    // A soft reset ends with a cycle of reset for fetch, which may take RREADY low then, but
+    // never with a read outstanding
+    if (!t.m_axi_rready && !released_) {
+      if (!soft_reset_ || outstanding_ != 0)
+        harness_.fail("RREADY low outside reset at cycle " + std::to_string(now) + " with " +
+                      std::to_string(outstanding_) + " reads outstanding");
+      ++rready_low_;
+    }
+    released_ = false;
+    if (watch_irq_ && harness_.irq()) {
+      if (outstanding_ != 0)
+        harness_.fail("irq high at cycle " + std::to_string(now) + " with " +
+                      std::to_string(outstanding_) + " reads outstanding");
+      if (irq_cycle_ == 0) irq_cycle_ = now;
+    }
+    if (t.m_axi_arvalid && !forbid_ar_.empty())
+      harness_.fail("ARVALID at cycle " + std::to_string(now) + " after " + forbid_ar_);
+    if (t.m_axi_arvalid && first_ar_pending_) {
+      if (!t.m_axi_arready)
+        harness_.fail("ARREADY low at the first AR after a reset, cycle " + std::to_string(now));
+      first_ar_pending_ = false;
+      first_ar_cycle_ = now;
+    }
+
+    if (t.m_axi_arvalid && t.m_axi_arready) {
+      const uint32_t id = t.m_axi_arid;
+      accepted_[id].push_back(now);
+      ++outstanding_;
+      if (id == kMeshId) {
+        ++mesh_ars_;
+      } else {
+        ++line_ars_;
+        lines_.insert(uint64_t(t.m_axi_araddr));
+      }
+    }
+    if (t.m_axi_rvalid && t.m_axi_rready && t.m_axi_rlast) {
+      auto& queue = accepted_[t.m_axi_rid];
+      if (queue.empty())
+        harness_.fail("R last beat of ID " + std::to_string(t.m_axi_rid) + " with no read");
+      queue.pop_front();
+      --outstanding_;
+      last_r_cycle_ = now;
+    }
+    history_[now] = uint16_t(outstanding_);
+  }
+
+  Harness& harness_;
+  std::map<uint32_t, std::deque<uint64_t>> accepted_;  // AR cycles per ID, oldest first
+  std::vector<uint16_t> history_;
+  unsigned outstanding_ = 0;
+  unsigned latency_ = kLatency;
+  uint64_t line_ars_ = 0;
+  uint64_t mesh_ars_ = 0;
+  std::set<uint64_t> lines_;
+  uint64_t last_r_cycle_ = 0;
+  std::string forbid_ar_;
+  bool watch_irq_ = false;
+  uint64_t irq_cycle_ = 0;
+  bool first_ar_pending_ = false;
+  uint64_t first_ar_cycle_ = 0;
+  bool released_ = true;  // first cycle after rst_n
+  bool soft_reset_ = false;
+  unsigned rready_low_ = 0;
+};
+
+// VIDEO STREAM
+// After a reset the stream must stay idle from a given display cycle until a beat with TUSER
+// starts the next frame.
+class StreamWatch {
+ public:
+  explicit StreamWatch(Harness& harness) : harness_(harness) {
+    harness.add_display_monitor([this] { sample(); });
+  }
+
+  void expect_idle(uint64_t from_display_cycle, const std::string& after) {
+    idle_from_ = from_display_cycle;
+    idle_after_ = after;
+    idle_ = true;
+  }
+  bool idle() const { return idle_; }
+
+ private:
+  void sample() {
+    Vatw_ldc_top& t = harness_.dut();
+    if (!t.m_axis_video_tvalid) return;
+    const uint64_t now = harness_.display_cycle();
+    if (!idle_ || now < idle_from_) return;
+    if (!t.m_axis_video_tuser)
+      harness_.fail("TVALID without TUSER at display cycle " + std::to_string(now) + ", " +
+                    std::to_string(now - idle_from_) + " display cycles after " + idle_after_ +
+                    " (pixel " + hex(t.m_axis_video_tdata & 0xffffff, 6) + ")");
+    idle_ = false;
+  }
+
+  Harness& harness_;
+  bool idle_ = false;
+  uint64_t idle_from_ = 0;
+  std::string idle_after_;
+};
+
+// FRAMES
+
+void wait_frame(Harness& harness, unsigned index, uint64_t limit) {
+  const Display& display = harness.display;
+  harness.wait_for(
+      [&] { return display.frames().size() > index && display.frames()[index].complete(); }, limit,
+      "complete frame " + std::to_string(index));
+}
+
+// A cut frame's pixels are the first of the model's frame
+void check_cut_frame(Harness& harness, unsigned index, const LdcConfig& config) {
+  const auto& frames = harness.display.frames();
+  if (index >= frames.size()) return;
+  const CapturedFrame& cut = frames[index];
+  harness.check(!cut.complete(), "frame " + std::to_string(index) + " was not cut");
+  std::vector<LdcPixel> expected = ldc_frame(config, harness.model_memory());
+  for (size_t i = 0; i < cut.rgb.size(); ++i)
+    if (cut.rgb[i] != (expected[i].rgb & 0xffffff))
+      harness.fail("cut frame " + std::to_string(index) + " pixel " + std::to_string(i) +
+                   ": expected " + hex(expected[i].rgb & 0xffffff, 6) + ", seen " +
+                   hex(cut.rgb[i], 6));
+  std::printf("cut frame %u: %zu of %zu pixels\n", index, cut.rgb.size(), expected.size());
+}
+
+// Frame index is whole, exact and started after the given vsync
+void check_next_frame(Harness& harness, unsigned index, const LdcConfig& config,
+                      uint64_t first_vsync, uint64_t last_vsync) {
+  check_frame(harness, index, config);
+  uint64_t vsyncs = harness.display.frames()[index].vsyncs;
+  harness.check(vsyncs >= first_vsync && vsyncs <= last_vsync,
+                "frame " + std::to_string(index) + " started after vsync " +
+                    std::to_string(vsyncs) + ", expected vsync " + std::to_string(first_vsync) +
+                    (last_vsync > first_vsync ? " or " + std::to_string(last_vsync) : ""));
+}
+
+void start_display(Harness& harness, const LdcConfig& config, uint64_t delay,
+                   unsigned cycles_per_pixel = 2) {
+  harness.display.set_mode(StreamMode::always_ready);
+  harness.display.set_frame_cycles(generous_frame_cycles(config, cycles_per_pixel));
+  harness.display.start(delay);
+}
+
+uint64_t frame_limit(const LdcConfig& config) {
+  return generous_frame_cycles(config) * kPanelDisplayPeriod / kClockPeriod + 20000;
+}
+
+// Holds TREADY low until the output FIFO and the pipeline behind it are full
+void fill_output_fifo(Harness& harness, unsigned pixels_first, unsigned index) {
+  const Display& display = harness.display;
+  harness.wait_for(
+      [&] {
+        return display.frames().size() > index &&
+               display.frames()[index].rgb.size() >= pixels_first;
+      },
+      200000, std::to_string(pixels_first) + " pixels of frame " + std::to_string(index));
+  harness.display.set_mode(StreamMode::random_ready, 0.0);
+  harness.step(400);
+  harness.check(harness.dut().m_axis_video_tvalid, "TVALID low with TREADY held low mid-frame");
+}
+
+// TRAFFIC
+// A random mesh with offsets near the field limit misses on most lines, and 1,500-cycle reads
+// with ARREADY low half the time keep the bound full while the queue fills behind it. A mesh
+// row of 1,024 pixels takes 17 bursts, so the first three rows do not fit in the bound and
+// the third is still being read when the fills start.
+
+constexpr unsigned kBusyCyclesPerPixel = 8;
+
+LdcConfig busy_config() { return make_config(1024, 48, 1024, 48, 16, kSourceBase, kMeshBase); }
+
+uint64_t busy_frame_limit(const LdcConfig& config) {
+  return generous_frame_cycles(config, kBusyCyclesPerPixel) * kFastDisplayPeriod / kClockPeriod +
+         20000;
+}
+
+void load_busy(Harness& harness, const LdcConfig& config, uint32_t seed) {
+  load_source(harness, config, ldc_source_random(config.src_width, config.src_height, seed));
+  load_mesh(harness, config, ldc_mesh_random(config, seed, 6 * 256, 7 * 256));
+}
+
+void slow_memory(Harness& harness, ReadWatch& reads) {
+  harness.memory.config().read_latency = kSlowLatency;
+  harness.memory.config().read_latency_jitter = 0;
+  harness.memory.config().arready_gap = kArreadyGap;
+  reads.set_latency(kSlowLatency);
+}
+
+void normal_memory(Harness& harness, ReadWatch& reads) {
+  harness.memory.config().read_latency = kLatency;
+  harness.memory.config().arready_gap = 0.0;
+  reads.set_latency(kLatency);
+}
+
+// Waits until MAX_READ_BURSTS reads are outstanding, fills and mesh bursts both among them,
+// so fill entries are taken that cannot go on AR, and no R beat is due for a while
+void wait_full_bound(Harness& harness, const ReadWatch& reads) {
+  const uint64_t margin = 32;
+  harness.wait_for(
+      [&] {
+        const unsigned mesh = reads.mesh_outstanding();
+        return reads.outstanding() == kMaxReadBursts && mesh > 0 && mesh < kMaxReadBursts &&
+               reads.first_due() > harness.cycle() + margin;
+      },
+      40 * kSlowLatency,
+      std::to_string(kMaxReadBursts) + " reads outstanding with fills and mesh bursts");
+}
+
+// DRAIN
+// Writes CTRL and polls STATUS and CTRL back to back until the sequence is done. Every cycle
+// irq, which has only the done source enabled, and every poll that shows done must find the
+// AXI read side idle. No AR may go out once the write has completed.
+struct Drain {
+  uint64_t write_cycle = 0;
+  uint64_t done_cycle = 0;  // first poll that showed done
+  unsigned outstanding = 0;
+  unsigned mesh_outstanding = 0;
+};
+
+Drain run_drain(Harness& harness, ReadWatch& reads, uint32_t ctrl, const std::string& name) {
+  const bool soft_reset = ctrl & ATW_LDC_CTRL_SOFT_RESET_MASK;
+  const uint32_t state = soft_reset ? ATW_LDC_STATE_SOFT_RESET : ATW_LDC_STATE_DRAINING;
+  Drain drain;
+  reads.watch_irq();
+  reads.set_soft_reset(soft_reset);
+
+  const uint64_t ars = reads.ars();
+  const uint64_t posted = harness.cycle();
+  drain.mesh_outstanding = reads.mesh_outstanding();
+  ApbResult write = harness.apb.access(true, ATW_LDC_REG_CTRL, ctrl, 0xf);
+  harness.check(!write.slverr, "PSLVERR on the " + name + " write");
+  drain.write_cycle = write.cycle;
+  drain.outstanding = reads.outstanding_after(write.cycle - 1);
+  harness.check(reads.ars() == ars && (reads.last_r_cycle() < posted || drain.outstanding == 0),
+                "reads changed while the " + name + " write was on APB");
+  reads.forbid_ar("the " + name + " write at cycle " + std::to_string(write.cycle));
+
+  struct Poll {
+    uint64_t cycle;
+    bool ctrl;
+    uint32_t data;
+  };
+  std::vector<Poll> polls;
+  const uint64_t limit = write.cycle + 4 * kSlowLatency + 20000;
+  for (unsigned k = 0; !reads.irq_cycle() || harness.cycle() < reads.irq_cycle() + 12; ++k) {
+    if (harness.cycle() > limit)
+      harness.fail(name + " not done within " + std::to_string(limit - write.cycle) + " cycles");
+    const bool is_ctrl = k % 2;
+    ApbResult poll =
+        harness.apb.access(false, is_ctrl ? ATW_LDC_REG_CTRL : ATW_LDC_REG_STATUS, 0, 0);
+    harness.check(!poll.slverr, "PSLVERR on a poll");
+    polls.push_back({poll.cycle, is_ctrl, poll.data});
+
+    const bool done = is_ctrl ? poll.data == 0
+                              : !soft_reset && (poll.data & ATW_LDC_STATUS_ABORT_DONE_MASK);
+    const unsigned busy = reads.outstanding_after(poll.cycle - 1);
+    if (done && busy)
+      harness.fail((is_ctrl ? "CTRL" : "STATUS") + std::string(" reads ") + hex(poll.data) +
+                   " at cycle " + std::to_string(poll.cycle) + " with " + std::to_string(busy) +
+                   " reads outstanding");
+    if (done && !drain.done_cycle) drain.done_cycle = poll.cycle;
+  }
+  reads.unwatch_irq();
+  reads.set_soft_reset(false);
+
+  // Each poll shows the sequence running before the done interrupt and ended after it. The
+  // bits may settle up to two cycles apart around the end, and the state may show the frame
+  // until the write has reached it.
+  const uint64_t irq = reads.irq_cycle();
+  const uint64_t settle = 2;
+  for (const Poll& poll : polls) {
+    const std::string when = " at cycle " + std::to_string(poll.cycle) + " (" + name +
+                             " written at " + std::to_string(write.cycle) +
+                             ", done interrupt at " + std::to_string(irq) + ")";
+    const bool before = poll.cycle + settle < irq;
+    const bool after = poll.cycle > irq + settle;
+    if (poll.ctrl) {
+      harness.check((before && poll.data == ctrl) || (after && poll.data == 0) ||
+                        (!before && !after && (poll.data == ctrl || poll.data == 0)),
+                    "CTRL reads " + hex(poll.data) + when);
+      continue;
+    }
+    const uint32_t seen = poll.data & ATW_LDC_STATUS_STATE_MASK;
+    const bool abort_done = poll.data & ATW_LDC_STATUS_ABORT_DONE_MASK;
+    const bool early = poll.cycle <= write.cycle + 3 && seen == ATW_LDC_STATE_RUNNING;
+    const bool running = (seen == state || early) && (soft_reset || !abort_done);
+    const bool ended = seen == ATW_LDC_STATE_IDLE && (soft_reset || abort_done);
+    const bool between = seen == state || seen == ATW_LDC_STATE_IDLE;
+    harness.check((before && running) || (after && ended) || (!before && !after && between),
+                  "STATUS reads " + hex(poll.data) + when);
+  }
+
+  std::printf("%s written at cycle %llu with %u reads outstanding (%u mesh), last R beat at "
+              "cycle %llu, done interrupt at cycle %llu, first poll showing done at %llu, "
+              "%u cycles of RREADY low\n",
+              name.c_str(), (unsigned long long)drain.write_cycle, drain.outstanding,
+              drain.mesh_outstanding, (unsigned long long)reads.last_r_cycle(),
+              (unsigned long long)irq, (unsigned long long)drain.done_cycle, reads.rready_low());
+  harness.check(reads.outstanding() == 0, std::to_string(reads.outstanding()) +
+                                              " reads still outstanding after the " + name);
+  return drain;
+}
+
+// FIRST ACCESSES
+// An APB write of ERROR_COLOUR and a read of IRQ_ENABLE, posted for the first cycle after a
+// release, in either order. Each must complete in its first access cycle.
+struct FirstAccess {
+  unsigned first = 0;
+  unsigned second = 0;
+  bool write_first = true;
+  uint64_t posted = 0;
+  uint32_t colour = 0;
+};
+
+FirstAccess post_first_access(Harness& harness, bool write_first, uint32_t colour) {
+  harness.check(!harness.apb.busy(), "APB busy at a reset release");
+  FirstAccess access;
+  access.write_first = write_first;
+  access.posted = harness.cycle();
+  access.colour = colour;
+  for (unsigned k = 0; k < 2; ++k) {
+    const bool is_write = (k == 0) == write_first;
+    unsigned ticket = harness.apb.post(is_write, is_write ? ATW_LDC_REG_ERROR_COLOUR
+                                                          : ATW_LDC_REG_IRQ_ENABLE,
+                                       is_write ? colour : 0, is_write ? 0xf : 0);
+    (k == 0 ? access.first : access.second) = ticket;
+  }
+  return access;
+}
+
+// The setup phase of the first access is driven at once when the harness releases rst_n, or
+// at the next clk edge when posted on a running bus
+void check_first_access(Harness& harness, const FirstAccess& access, uint64_t first_done,
+                        uint32_t irq_enable, const std::string& after) {
+  harness.wait_for([&] { return harness.apb.done(access.second); }, 50,
+                   "APB accesses in the first cycles after " + after);
+  const ApbResult& first = harness.apb.result(access.first);
+  const ApbResult& second = harness.apb.result(access.second);
+  const ApbResult& read = access.write_first ? second : first;
+  const ApbResult& write = access.write_first ? first : second;
+  harness.check(!first.timeout && !second.timeout, "APB timeout after " + after);
+  harness.check(first.cycle == first_done && second.cycle == first_done + 2,
+                "APB accesses after " + after + " completed at cycles " +
+                    std::to_string(first.cycle) + " and " + std::to_string(second.cycle) +
+                    ", expected " + std::to_string(first_done) + " and " +
+                    std::to_string(first_done + 2));
+  harness.check(!write.slverr && !read.slverr, "PSLVERR in the first cycles after " + after);
+  harness.check(read.data == irq_enable, "IRQ_ENABLE reads " + hex(read.data) +
+                                             " in the first cycles after " + after +
+                                             ", expected " + hex(irq_enable));
+  expect_register(harness, ATW_LDC_REG_ERROR_COLOUR, access.colour,
+                  "ERROR_COLOUR written in the first cycles after " + after);
+}
+
+// RESET CASES
+LdcConfig reset_config() { return make_config(128, 64, 128, 64, 16, kSourceBase, kMeshBase); }
+
+void load_reset_config(Harness& harness, const LdcConfig& config) {
+  load_source(harness, config, ldc_source_random(config.src_width, config.src_height,
+                                                 uint32_t(harness.options().seed)));
+  load_mesh(harness, config, ldc_mesh_lens(config));
+  harness.display.expect_frame(config.out_width, config.out_height);
+}
+
+// Starts a frame and returns its index once it has sent some pixels and the output FIFO is
+// full behind a low TREADY
+unsigned frame_in_flight(Harness& harness, const LdcConfig& config, bool commit) {
+  if (commit) commit_set(harness, config);
+  enable(harness);
+  const unsigned index = unsigned(harness.display.frames().size());
+  start_display(harness, config, 50);
+  fill_output_fifo(harness, 2000, index);
+  return index;
+}
+
+// After rst_n the block has no set, so a vsync starts nothing
+void expect_quiet(Harness& harness, const ReadWatch& reads, const StreamWatch& stream,
+                  const std::string& after) {
+  const uint64_t ars = reads.ars();
+  harness.step(500);
+  harness.check(reads.ars() == ars, "AR within 500 cycles of " + after + " with no set");
+  harness.check(stream.idle(), "frame started within 500 cycles of " + after + " with no set");
+}
+
+void expect_cleared_shadow(Harness& harness, uint32_t colour, const std::string& after) {
+  for (const ShadowRegister& reg : kShadow)
+    expect_register(harness, reg.offset, reg.offset == ATW_LDC_REG_ERROR_COLOUR ? colour : 0,
+                    std::string(reg.name) + " after " + after);
+}
+
+// A whole frame at the next vsync under a new commit of config
+void frame_after_commit(Harness& harness, const LdcConfig& config, unsigned index) {
+  commit_set(harness, config);
+  enable(harness);
+  const uint64_t vsync = harness.display.vsyncs() + 1;
+  start_display(harness, config, 50);
+  wait_frame(harness, index, frame_limit(config));
+  check_next_frame(harness, index, config, vsync, vsync);
+}
+
+void clk_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
+                    const LdcConfig& config, unsigned cycles, bool write_first) {
+  const std::string name = "rst_n of " + std::to_string(cycles) + " cycles";
+  std::printf("%s, display_clk period %llu ps\n", name.c_str(),
+              (unsigned long long)harness.display.period());
+  const unsigned index = frame_in_flight(harness, config, true);
+
+  // rst_n alone with the memory reset beside it, TREADY high and an APB write tried in reset
+  harness.display.set_mode(StreamMode::always_ready);
+  harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
+  harness.set_reset(true);
+  harness.step(1);
+  stream.expect_idle(harness.display_cycle() + kResetCrossingEdges, name);
+  harness.step(cycles - 1);
+
+  // Release with an APB access, a vsync and TREADY in the first cycle
+  const uint32_t colour = 0x5a0000u | cycles;
+  FirstAccess access = post_first_access(harness, write_first, colour);
+  harness.set_reset_probe(false);
+  harness.set_reset(false);
+  harness.display.start(0);
+  reads.expect_first_ar();
+  check_first_access(harness, access, access.posted + 1, 0, name);
+  expect_quiet(harness, reads, stream, name);
+
+  expect_reset_state(harness, "after " + name);
+  expect_cleared_shadow(harness, colour, name);
+  check_cut_frame(harness, index, config);
+  frame_after_commit(harness, config, index + 1);
+  harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
+}
+
+void display_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
+                        const LdcConfig& config, unsigned edges, bool vsync_at_release,
+                        bool commit) {
+  const std::string name = "display_rst_n of " + std::to_string(edges) + " display cycles";
+  std::printf("%s, %s\n", name.c_str(), vsync_at_release ? "vsync at release" : "no vsync");
+  const unsigned index = frame_in_flight(harness, config, commit);
+  const uint32_t late = read_register(harness, ATW_LDC_REG_FRAMES_LATE);
+  const uint32_t done = read_register(harness, ATW_LDC_REG_FRAMES_DONE);
+  harness.check(harness.dut().m_axis_video_tvalid, "TVALID low before " + name);
+
+  // The clk side keeps working, so APB accesses take no wait state during the reset
+  harness.display.set_mode(StreamMode::always_ready);
+  stream.expect_idle(harness.display_cycle() + 1, name);
+  harness.pulse_display_reset(edges, [&harness, vsync_at_release] {
+    if (vsync_at_release)
+      harness.display.start(0);
+    else
+      harness.display.stop();
+  });
+  while (harness.in_display_reset()) {
+    const uint64_t posted = harness.cycle();
+    ApbResult poll = harness.apb.access(false, ATW_LDC_REG_STATUS, 0, 0);
+    harness.check(poll.cycle == posted + 2 && !poll.slverr,
+                  "STATUS read during " + name + " completed at cycle " +
+                      std::to_string(poll.cycle) + ", expected " + std::to_string(posted + 2));
+  }
+  const uint64_t release_vsyncs = harness.display.vsyncs();
+  FirstAccess access = post_first_access(harness, edges % 2, 0x00a500u | edges);
+  reads.expect_first_ar();
+  check_first_access(harness, access, access.posted + 2, 0, name);
+
+  uint64_t first_vsync = release_vsyncs, last_vsync = release_vsyncs + 1;
+  if (!vsync_at_release) {
+    // The cut drains and nothing starts until a real vsync
+    harness.wait_for(
+        [&] {
+          return (read_register(harness, ATW_LDC_REG_STATUS) & ATW_LDC_STATUS_STATE_MASK) ==
+                 ATW_LDC_STATE_IDLE;
+        },
+        20000, "idle state after " + name);
+    const uint64_t ars = reads.ars();
+    harness.step(500);
+    harness.check(reads.ars() == ars, "AR after " + name + " with no vsync since");
+    harness.check(stream.idle(), "frame started after " + name + " with no vsync since");
+    expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS after " + name + " with no vsync");
+    first_vsync = last_vsync = harness.display.vsyncs() + 1;
+    start_display(harness, config, 50);
+  }
+
+  wait_frame(harness, index + 1, 2 * frame_limit(config));
+  check_next_frame(harness, index + 1, config, first_vsync, last_vsync);
+  std::printf("frame after the reset began at vsync %llu (vsync %llu came at the release)\n",
+              (unsigned long long)harness.display.frames()[index + 1].vsyncs,
+              (unsigned long long)release_vsyncs);
+  check_cut_frame(harness, index, config);
+  expect_register(harness, ATW_LDC_REG_FRAMES_LATE, late + 1, "FRAMES_LATE after " + name);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done + 1, "FRAMES_DONE after " + name);
+  harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
+}
+
+}  // namespace
+
+// ABORT WITH NO FRAME RUNNING
+// A set is pending and ENABLE is set, but no vsync has come, so nothing is in flight.
+
+LDC_TEST(abort_idle, harness) {
+  ReadWatch reads(harness);
+  LdcConfig config = make_config(64, 48, 64, 48, 16, kSourceBase, kMeshBase);
+  load_source(harness, config, ldc_source_random(64, 48, uint32_t(harness.options().seed)));
+  load_mesh(harness, config, ldc_mesh_lens(config));
+  commit_set(harness, config);
+  write_register(harness, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ABORT_DONE);
+  enable(harness);
+
+  run_drain(harness, reads, ATW_LDC_CTRL_ENABLE_MASK | ATW_LDC_CTRL_ABORT_MASK, "idle abort");
+  expect_register(harness, ATW_LDC_REG_CTRL, 0, "CTRL after the abort");
+  expect_register(harness, ATW_LDC_REG_STATUS,
+                  ATW_LDC_STATUS_ABORT_DONE_MASK | ATW_LDC_STATUS_SET_PENDING_MASK,
+                  "STATUS after the abort");
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ABORT_DONE, "IRQ_RAW after the abort");
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_PENDING,
+                  "COMMIT_STATUS after the abort");
+  harness.step(200);
+  reads.allow_ar();
+
+  // ENABLE clears ABORT_DONE, and the pending set starts the next frame
+  write_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ALL);
+  enable(harness);
+  expect_register(harness, ATW_LDC_REG_STATUS, ATW_LDC_STATUS_SET_PENDING_MASK,
+                  "STATUS after ENABLE");
+  harness.display.expect_frame(64, 48);
+  start_display(harness, config, 100);
+  harness.set_watchdog(harness.cycle() + frame_limit(config) + 5000);
+  wait_frame(harness, 0, frame_limit(config));
+  check_next_frame(harness, 0, config, 1, 1);
+}
+
+// ABORT IN FLIGHT
+// The abort comes with the read bound full, mesh bursts among the reads, fill entries waiting
+// behind them and the request queue filling. The next frame, after ENABLE alone, must be whole.
+
+LDC_TEST(abort_in_flight, harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  const uint32_t seed = uint32_t(harness.options().seed);
+  LdcConfig config = busy_config();
+  load_busy(harness, config, seed);
+  commit_set(harness, config);
+  write_register(harness, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ABORT_DONE);
+  enable(harness);
+  slow_memory(harness, reads);
+
+  harness.display.expect_frame(config.out_width, config.out_height);
+  harness.display.set_frame_cycles(4'000'000);
+  harness.display.start(100);
+  harness.set_watchdog(harness.cycle() + 60 * kSlowLatency + 2 * busy_frame_limit(config));
+  wait_full_bound(harness, reads);
+  const size_t lines_needed = ldc_source_lines(config, harness.model_memory()).size();
+
+  Drain drain =
+      run_drain(harness, reads, ATW_LDC_CTRL_ENABLE_MASK | ATW_LDC_CTRL_ABORT_MASK, "abort");
+  harness.check(drain.outstanding == kMaxReadBursts && drain.mesh_outstanding > 0,
+                std::to_string(drain.outstanding) + " reads outstanding (" +
+                    std::to_string(drain.mesh_outstanding) + " mesh) at the abort, expected " +
+                    std::to_string(kMaxReadBursts) + " with a mesh burst among them");
+  std::printf("abort after %zu of the %zu lines the frame needs\n", reads.lines().size(),
+              lines_needed);
+  harness.check(reads.lines().size() < lines_needed, "frame read all its lines before the abort");
+
+  // The sequence ends as the interface says, and the byte counters saw every AR
+  expect_register(harness, ATW_LDC_REG_CTRL, 0, "CTRL after the abort");
+  expect_register(harness, ATW_LDC_REG_STATUS, ATW_LDC_STATUS_ABORT_DONE_MASK,
+                  "STATUS after the abort");
+  uint32_t raw = read_register(harness, ATW_LDC_REG_IRQ_RAW);
+  harness.check(raw & ATW_LDC_IRQ_ABORT_DONE, "IRQ_RAW " + hex(raw) + " without ABORT_DONE");
+  expect_register(harness, ATW_LDC_REG_SOURCE_BYTES, uint32_t(64 * reads.line_ars()),
+                  "SOURCE_BYTES after " + std::to_string(reads.line_ars()) + " line reads");
+  expect_register(harness, ATW_LDC_REG_MESH_BYTES, uint32_t(64 * reads.mesh_ars()),
+                  "MESH_BYTES after " + std::to_string(reads.mesh_ars()) + " mesh reads");
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, 0, "FRAMES_DONE after the abort");
+
+  // Nothing more of the aborted frame, then ENABLE alone and a whole frame at the next vsync
+  harness.step(2000);
+  reads.allow_ar();
+  const unsigned next = unsigned(harness.display.frames().size());
+  stream.expect_idle(harness.display_cycle(), "the abort");
+  normal_memory(harness, reads);
+  write_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ALL);
+  write_register(harness, ATW_LDC_REG_IRQ_ENABLE, 0);
+  enable(harness);
+  expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS after ENABLE");
+  const uint64_t vsync = harness.display.vsyncs() + 1;
+  start_display(harness, config, 100, kBusyCyclesPerPixel);
+  wait_frame(harness, next, busy_frame_limit(config));
+  check_next_frame(harness, next, config, vsync, vsync);
+  if (next > 0) check_cut_frame(harness, next - 1, config);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, 1, "FRAMES_DONE after the next frame");
+}
+
+// SOFT RESET UNDER TRAFFIC
+// Set A runs with an error on a mesh burst, set B is pending and set C sits in the shadow
+// registers when the soft reset comes. B must then run at the next vsync. A second soft reset,
+// idle after a frame with a line error and an abort, must keep the active set and ABORT_DONE,
+// so the frame after it runs under B with no commit.
+
+LDC_TEST(soft_reset_traffic, harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  const uint32_t seed = uint32_t(harness.options().seed);
+  const uint32_t irq_enable = ATW_LDC_IRQ_SOFT_RESET_DONE;
+
+  // A and B have one size, so the display takes a frame of either whether or not A sent pixels
+  LdcConfig first = busy_config();
+  LdcConfig second = make_config(first.src_width, first.src_height, first.out_width,
+                                 first.out_height, 32, kSecondSourceBase, kSecondMeshBase, 64);
+  second.error_colour = 0x3060c0;
+  LdcConfig third = make_config(96, 40, 80, 40, 32, kSourceBase + 0x40000, kMeshBase + 0x40000);
+  third.error_colour = 0x123456;
+  load_busy(harness, first, seed);
+  load_source(harness, second, ldc_source_random(second.src_width, second.src_height, seed + 7));
+  load_mesh(harness, second, ldc_mesh_lens(second));
+  harness.display.expect_frame(first.out_width, first.out_height);
+
+  const uint64_t mesh_error = ldc_mesh_burst_address(first, 0, 1);
+  const uint64_t line_error = ldc_line_address(second, 30, 5);
+  harness.memory.add_error(mesh_error, 64, AXI_SLVERR, true, false);
+  harness.memory.add_error(line_error, 64, AXI_DECERR, true, false);
+  harness.check(ldc_source_lines(second, harness.model_memory()).count(line_error),
+                "set B does not read the line with the error");
+
+  commit_set(harness, first);
+  write_register(harness, ATW_LDC_REG_IRQ_ENABLE, irq_enable);
+  enable(harness);
+  slow_memory(harness, reads);
+  harness.display.set_frame_cycles(4'000'000);
+  harness.display.start(100);
+  harness.set_watchdog(harness.cycle() + 60 * kSlowLatency + 6 * frame_limit(second));
+
+  // B pending and C in the shadow set while A runs
+  harness.wait_for([&] { return reads.ars() > 0; }, 5000, "the first read of set A");
+  commit_set(harness, second);
+  write_shadow(harness, third);
+  wait_full_bound(harness, reads);
+  uint32_t info = read_register(harness, ATW_LDC_REG_MESH_ERROR_INFO);
+  harness.check(info & ATW_LDC_ERROR_INFO_VALID_MASK,
+                "mesh error not logged before the soft reset");
+  harness.check(read_register(harness, ATW_LDC_REG_SOURCE_BYTES) != 0,
+                "SOURCE_BYTES zero before the soft reset");
+  uint32_t raw = read_register(harness, ATW_LDC_REG_IRQ_RAW);
+  harness.check(raw & ATW_LDC_IRQ_MESH_ERROR, "IRQ_RAW " + hex(raw) + " without MESH_ERROR");
+  wait_full_bound(harness, reads);
+
+  Drain drain = run_drain(harness, reads, ATW_LDC_CTRL_ENABLE_MASK | ATW_LDC_CTRL_SOFT_RESET_MASK,
+                          "soft reset");
+  harness.check(drain.outstanding == kMaxReadBursts && drain.mesh_outstanding > 0,
+                std::to_string(drain.outstanding) + " reads outstanding (" +
+                    std::to_string(drain.mesh_outstanding) + " mesh) at the soft reset, expected " +
+                    std::to_string(kMaxReadBursts) + " with a mesh burst among them");
+
+  // Kept: the sets and IRQ_ENABLE. Cleared: ENABLE, counters, logs, LAST_FRAME and IRQ_RAW
+  // but SOFT_RESET_DONE.
+  expect_register(harness, ATW_LDC_REG_CTRL, 0, "CTRL after the soft reset");
+  expect_register(harness, ATW_LDC_REG_STATUS, ATW_LDC_STATUS_SET_PENDING_MASK,
+                  "STATUS after the soft reset");
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_PENDING,
+                  "COMMIT_STATUS after the soft reset");
+  expect_shadow(harness, third, "after the soft reset");
+  expect_register(harness, ATW_LDC_REG_IRQ_ENABLE, irq_enable, "IRQ_ENABLE after the soft reset");
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_SOFT_RESET_DONE,
+                  "IRQ_RAW after the soft reset");
+  harness.check(harness.irq(), "irq low after the soft reset with SOFT_RESET_DONE enabled");
+  expect_register(harness, ATW_LDC_REG_LAST_FRAME, 0, "LAST_FRAME after the soft reset");
+  expect_register(harness, ATW_LDC_REG_MESH_ERROR_INFO, 0, "MESH_ERROR_INFO after the soft reset");
+  expect_register(harness, ATW_LDC_REG_MESH_ERROR_ADDR_LO, 0,
+                  "MESH_ERROR_ADDR_LO after the soft reset");
+  expect_register(harness, ATW_LDC_REG_MESH_ERROR_ADDR_HI, 0,
+                  "MESH_ERROR_ADDR_HI after the soft reset");
+  expect_counters(harness, 0, "after the soft reset");
+
+  // B at the next vsync, whole
+  harness.step(2000);
+  reads.allow_ar();
+  unsigned next = unsigned(harness.display.frames().size());
+  if (next > 0) check_cut_frame(harness, next - 1, first);
+  stream.expect_idle(harness.display_cycle(), "the soft reset");
+  normal_memory(harness, reads);
+  write_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ALL);
+  enable(harness);
+  uint64_t vsync = harness.display.vsyncs() + 1;
+  start_display(harness, second, 100);
+  wait_frame(harness, next, 2 * frame_limit(second));
+  check_next_frame(harness, next, second, vsync, vsync);
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_APPLIED,
+                  "COMMIT_STATUS after the frame under set B");
+  harness.display.stop();
+  harness.step(500);
+
+  // Values for the idle soft reset to clear, and ABORT_DONE for it to keep
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, 1, "FRAMES_DONE after set B's frame");
+  uint32_t last = read_register(harness, ATW_LDC_REG_LAST_FRAME);
+  harness.check(last == (ATW_LDC_LAST_FRAME_VALID_MASK | ATW_LDC_LAST_FRAME_READ_ERROR_MASK),
+                "LAST_FRAME reads " + hex(last) + " after set B's frame with a line error");
+  info = read_register(harness, ATW_LDC_REG_READ_ERROR_INFO);
+  harness.check(info & ATW_LDC_ERROR_INFO_VALID_MASK, "line error of set B not logged");
+  write_register(harness, ATW_LDC_REG_CTRL, ATW_LDC_CTRL_ENABLE_MASK | ATW_LDC_CTRL_ABORT_MASK);
+  harness.wait_for(
+      [&] {
+        return (read_register(harness, ATW_LDC_REG_STATUS) & ATW_LDC_STATUS_ABORT_DONE_MASK) != 0;
+      },
+      500, "ABORT_DONE of the idle abort");
+
+  // ENABLE is left 0 in the write, since writing it 1 would clear ABORT_DONE
+  run_drain(harness, reads, ATW_LDC_CTRL_SOFT_RESET_MASK, "idle soft reset");
+  expect_register(harness, ATW_LDC_REG_CTRL, 0, "CTRL after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_STATUS, ATW_LDC_STATUS_ABORT_DONE_MASK,
+                  "STATUS after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_APPLIED,
+                  "COMMIT_STATUS after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_SOFT_RESET_DONE,
+                  "IRQ_RAW after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_IRQ_ENABLE, irq_enable,
+                  "IRQ_ENABLE after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_LAST_FRAME, 0, "LAST_FRAME after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_READ_ERROR_INFO, 0,
+                  "READ_ERROR_INFO after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_READ_ERROR_ADDR_LO, 0,
+                  "READ_ERROR_ADDR_LO after the idle soft reset");
+  expect_register(harness, ATW_LDC_REG_READ_ERROR_ADDR_HI, 0,
+                  "READ_ERROR_ADDR_HI after the idle soft reset");
+  expect_counters(harness, 0, "after the idle soft reset");
+  expect_shadow(harness, third, "after the idle soft reset");
+
+  // The active set survives, so ENABLE alone runs B again
+  reads.allow_ar();
+  next = unsigned(harness.display.frames().size());
+  stream.expect_idle(harness.display_cycle(), "the idle soft reset");
+  enable(harness);
+  vsync = harness.display.vsyncs() + 1;
+  start_display(harness, second, 100);
+  wait_frame(harness, next, 2 * frame_limit(second));
+  check_next_frame(harness, next, second, vsync, vsync);
+}
+
+// CLK-SIDE RESET ALONE
+// rst_n alone in mid-frame with pixels in the output FIFO: 4 cycles with the display clock
+// faster than clk, then 8 and 40 cycles on the panel clock. 4 and 8 are the shortest that
+// last four display cycles, which the specification asks of a reset alone. Each is followed
+// by a new commit and a whole frame.
+
+LDC_TEST(reset_clk_alone, harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  LdcConfig config = reset_config();
+  load_reset_config(harness, config);
+  harness.set_watchdog(harness.cycle() + 8 * frame_limit(config));
+
+  clk_reset_case(harness, reads, stream, config, 4, true);
+  harness.set_display_clock(kPanelDisplayPeriod,
+                            harness.options().seed * 977 % kPanelDisplayPeriod);
+  clk_reset_case(harness, reads, stream, config, 8, false);
+  clk_reset_case(harness, reads, stream, config, 40, true);
+}
+
+// DISPLAY-SIDE RESET ALONE
+// display_rst_n alone in mid-frame with the output FIFO full, on the panel clock so that four
+// display cycles are at least four clk cycles. The frame is cut on the clk side and the next
+// one must begin with TUSER, with a vsync in the first cycle after the release or none at all.
+
+LDC_TEST(reset_display_alone, harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  LdcConfig config = reset_config();
+  load_reset_config(harness, config);
+  harness.set_display_clock(kPanelDisplayPeriod,
+                            harness.options().seed * 977 % kPanelDisplayPeriod);
+  harness.set_watchdog(harness.cycle() + 10 * frame_limit(config));
+
+  display_reset_case(harness, reads, stream, config, 4, true, true);
+  display_reset_case(harness, reads, stream, config, 4, false, false);
+  display_reset_case(harness, reads, stream, config, 40, true, false);
+  display_reset_case(harness, reads, stream, config, 40, false, false);
+}
+
+// BOTH RESETS
+// Both asserted together in mid-frame, then rst_n released about 30 display cycles before
+// display_rst_n, and in the second case display_rst_n released about 30 clk cycles before
+// rst_n. A vsync comes in the first display cycle after each release.
+
+LDC_TEST(reset_both, harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  LdcConfig config = reset_config();
+  load_reset_config(harness, config);
+  harness.set_watchdog(harness.cycle() + 6 * frame_limit(config));
+
+  for (unsigned order = 0; order < 2; ++order) {
+    const bool clk_first = order == 0;
+    const std::string name = clk_first ? "both resets, rst_n released first"
+                                       : "both resets, display_rst_n released first";
+    std::printf("%s\n", name.c_str());
+    const unsigned index = frame_in_flight(harness, config, true);
+
+    harness.display.set_mode(StreamMode::always_ready);
+    stream.expect_idle(harness.display_cycle() + 1, name);
+    harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
+    harness.pulse_display_reset(clk_first ? 40 : 8, [&harness] { harness.display.start(0); });
+    harness.set_reset(true);
+    harness.step(clk_first ? 8 : 40);
+    harness.check(clk_first == harness.in_display_reset(), name + ": releases out of order");
+
+    const uint32_t colour = 0x0000c3u | order << 8;
+    FirstAccess access = post_first_access(harness, order, colour);
+    harness.set_reset_probe(false);
+    harness.set_reset(false);
+    harness.display.start(0);
+    reads.expect_first_ar();
+    check_first_access(harness, access, access.posted + 1, 0, name);
+    harness.wait_for([&] { return !harness.in_display_reset(); }, 100, "display_rst_n release");
+    expect_quiet(harness, reads, stream, name);
+
+    expect_reset_state(harness, "after " + name);
+    expect_cleared_shadow(harness, colour, name);
+    check_cut_frame(harness, index, config);
+    frame_after_commit(harness, config, index + 1);
+    harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
+  }
+}
