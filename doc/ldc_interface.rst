@@ -80,7 +80,9 @@ channels.
 - ``ARID`` is the fill-buffer entry (0 to ``MAX_READ_BURSTS - 1``) for
   source lines and ``MAX_READ_BURSTS`` for mesh bursts. At most
   ``MAX_READ_BURSTS`` reads of both kinds are outstanding.
-- ``RDATA`` may interleave across IDs. ``RREADY`` is high except in reset.
+- ``RDATA`` may interleave across IDs. ``RREADY`` is registered. It is low
+  in reset and in the first cycle after ``rst_n`` or a soft reset ends, when
+  no read can be outstanding, and high otherwise.
 - ``ARCACHE = 0011`` and ``ARPROT = 000``.
 - ``RRESP`` SLVERR (10) or DECERR (11) is an error. EXOKAY is treated as
   OKAY.

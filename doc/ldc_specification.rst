@@ -37,7 +37,10 @@ on one side never leaves a stale pointer or a false vsync on the other.
 
 - ``display_rst_n`` alone cuts the frame in flight on the clk side, as a late
   vsync does, and no frame starts while the display side is in reset. The
-  stream resumes with the first frame that starts after the reset.
+  display end of the vsync crossing leaves reset two display cycles after
+  ``display_rst_n``, once ``rst_n`` has crossed, so a vsync in those two
+  cycles is ignored. The stream resumes with the first frame that starts
+  after the reset.
 - ``rst_n`` alone resets the whole clk side, configuration sets included,
   and the stream stays idle (``TVALID`` low) until a frame starts after the
   reset. A reset in the middle of an AXI burst leaves the slave waiting for
