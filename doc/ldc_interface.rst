@@ -168,7 +168,9 @@ offset  name                  access  reset       fields
   ``COUNTER_CLEAR`` (bit ``k`` for the counter at ``0x080 + 4 k``). An event
   in the cycle of its clear leaves the counter at that event's increment.
 - The error logs keep the first failure after reset or after their clear,
-  with the ``ARADDR`` of the failing burst. ``ERROR_LOG_CLEAR`` returns the
+  with the ``ARADDR`` of the failing burst. A burst fails when its last beat
+  arrives, so with interleaved data the first failure is the first failing
+  burst to end, which the error counters also count. ``ERROR_LOG_CLEAR`` returns the
   address and INFO words to 0.
 
 Interrupts
