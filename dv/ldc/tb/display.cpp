@@ -46,6 +46,20 @@ void Display::set_mode(StreamMode mode, double ready_chance) {
   ready_chance_ = ready_chance;
 }
 
+void Display::hold_ready(uint64_t after_beats, uint64_t cycles, uint64_t after_vsync) {
+  ReadyHold hold;
+  hold.after_beats = after_beats;
+  hold.cycles = cycles;
+  hold.after_vsync = after_vsync;
+  holds_.push_back(hold);
+}
+
+bool Display::holding() const {
+  for (const auto& hold : holds_)
+    if (hold.started && !hold.done) return true;
+  return false;
+}
+
 unsigned Display::complete_frames() const {
   unsigned count = 0;
   for (const auto& frame : frames_) count += frame.complete();
@@ -106,6 +120,12 @@ void Display::sample(const StreamPins& pins) {
              pins.tlast != previous_.tlast)
       set_error("TDATA, TUSER or TLAST changed while TVALID and not TREADY");
   }
+  if (vsync_pin_) arrivals_.push_back({next_rise_, beats_, pins.tvalid, tready_pin_});
+  for (auto& hold : holds_) {
+    if (!hold.started || hold.done) continue;
+    hold.valid_cycles += pins.tvalid;
+    hold.valid_at_end = pins.tvalid;
+  }
   if (mode_ == StreamMode::panel && active() && !pins.tvalid) ++underruns_.back();
   if (pins.tvalid && tready_pin_) capture(pins);
   previous_ = pins;
@@ -145,6 +165,20 @@ void Display::rise(uint64_t time) {
     case StreamMode::panel:
       tready_pin_ = active();
       break;
+  }
+
+  for (auto& hold : holds_) {
+    if (hold.done) continue;
+    if (!hold.started && beats_ >= hold.after_beats) hold.started = true;
+    if (!hold.started) continue;
+    if (vsyncs() >= hold.after_vsync) {
+      if (hold.counted == hold.cycles) {
+        hold.done = true;
+        continue;
+      }
+      ++hold.counted;
+    }
+    tready_pin_ = false;
   }
 }
 

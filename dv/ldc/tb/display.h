@@ -40,6 +40,27 @@ struct CapturedFrame {
   bool complete() const { return rgb.size() == uint64_t(width) * height; }
 };
 
+// A vsync as the block sees it, at the display_clk edge that samples display_vsync high
+struct VsyncArrival {
+  uint64_t time = 0;   // ps
+  uint64_t beats = 0;  // taken before this edge
+  bool tvalid = false;
+  bool tready = false;
+};
+
+// TREADY held low, whatever the mode, from the moment after_beats beats have been taken until
+// cycles display cycles have passed since then, or since vsync after_vsync if that comes later
+struct ReadyHold {
+  uint64_t after_beats = 0;
+  uint64_t cycles = 0;
+  uint64_t after_vsync = 0;
+  uint64_t counted = 0;
+  bool started = false;
+  bool done = false;
+  uint64_t valid_cycles = 0;  // held cycles with TVALID high
+  bool valid_at_end = false;
+};
+
 // Panel side on display_clk, with the timing generator that drives display_vsync and the
 // consumer of the video stream. Pins change just after a rising display_clk edge.
 class Display {
@@ -63,10 +84,14 @@ class Display {
   void start(uint64_t delay_cycles = 0);
   void stop() { running_ = false; }
   uint64_t vsyncs() const { return vsync_times_.size(); }
-  const std::vector<uint64_t>& vsync_times() const { return vsync_times_; }
+  const std::vector<uint64_t>& vsync_times() const { return vsync_times_; }  // edges driving it
+  const std::vector<VsyncArrival>& arrivals() const { return arrivals_; }
 
   // STREAM CONSUMER
   void set_mode(StreamMode mode, double ready_chance = 0.5);
+  void hold_ready(uint64_t after_beats, uint64_t cycles, uint64_t after_vsync = 0);
+  const std::vector<ReadyHold>& holds() const { return holds_; }
+  bool holding() const;
   // Frames take these sizes in order, and the last one stays for every later frame
   void expect_frame(unsigned width, unsigned height) { sizes_.push_back({width, height}); }
   const std::vector<CapturedFrame>& frames() const { return frames_; }
@@ -103,9 +128,11 @@ class Display {
   uint64_t start_delay_ = 0;
   uint64_t position_ = 0;  // display cycle within the frame
   std::vector<uint64_t> vsync_times_;
+  std::vector<VsyncArrival> arrivals_;
 
   StreamMode mode_ = StreamMode::always_ready;
   double ready_chance_ = 0.5;
+  std::vector<ReadyHold> holds_;
   bool vsync_pin_ = false;
   bool tready_pin_ = false;
   StreamPins previous_;

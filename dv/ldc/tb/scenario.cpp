@@ -1,6 +1,8 @@
 #include "scenario.h"
 
+#include <algorithm>
 #include <cstdio>
+#include <random>
 
 std::string hex(uint64_t value, unsigned digits) {
   char text[32];
@@ -97,6 +99,19 @@ uint64_t generous_frame_cycles(const LdcConfig& config, unsigned cycles_per_pixe
   return clk_cycles * kClockPeriod / kFastDisplayPeriod + 1;
 }
 
+uint64_t paced_frame_cycles(const LdcConfig& config, uint64_t display_period, double ready_chance) {
+  uint64_t pixels = uint64_t(config.out_width) * config.out_height;
+  uint64_t stream = uint64_t(1.5 * double(pixels) / ready_chance);
+  uint64_t block = 2 * pixels * kClockPeriod / display_period;
+  uint64_t start = 20000 * kClockPeriod / display_period;
+  return std::max(stream, block) + start;
+}
+
+uint64_t seeded_display_phase(const Harness& harness, uint64_t period) {
+  std::mt19937_64 random(harness.options().seed * 0x9e3779b97f4a7c15ull + period);
+  return uint64_t(harness.plusarg_int("display_phase", (long long)(random() % period))) % period;
+}
+
 // RESULTS
 
 void wait_frames(Harness& harness, unsigned count, uint64_t limit) {
@@ -167,4 +182,25 @@ void check_frame(Harness& harness, unsigned index, const LdcConfig& config) {
                 index, x, y, expected[first].rgb & 0xffffff, frame.rgb[first], coords.u[1],
                 coords.v[1], (unsigned long long)differ, expected.size());
   harness.fail(text);
+}
+
+void check_partial_frame(Harness& harness, unsigned index, const LdcConfig& config) {
+  const auto& frames = harness.display.frames();
+  if (index >= frames.size()) harness.fail("frame " + std::to_string(index) + " not captured");
+  const CapturedFrame& frame = frames[index];
+  std::vector<LdcPixel> expected = ldc_frame(config, harness.model_memory());
+  if (frame.rgb.size() > expected.size())
+    harness.fail("frame " + std::to_string(index) + " has more pixels than the model's frame");
+  for (size_t i = 0; i < frame.rgb.size(); ++i) {
+    if ((expected[i].rgb & 0xffffff) == frame.rgb[i]) continue;
+    char text[160];
+    std::snprintf(text, sizeof text, "cut frame %u pixel (%zu, %zu): expected %06x, seen %06x",
+                  index, i % frame.width, i / frame.width, expected[i].rgb & 0xffffff,
+                  frame.rgb[i]);
+    harness.fail(text);
+  }
+}
+
+double clk_periods_between(uint64_t from, uint64_t to) {
+  return (double(to) - double(from)) / double(kClockPeriod);
 }

@@ -27,11 +27,20 @@ void run_fast_display(Harness& harness, uint64_t frame_cycles, uint64_t first_vs
 // Display cycles of a frame that gives the block this many clk cycles per pixel, and room for
 // the first pixel's latency. Two is well below the design's rate on ordinary meshes.
 uint64_t generous_frame_cycles(const LdcConfig& config, unsigned cycles_per_pixel = 2);
+// Display cycles of a frame on a display clock of this period whose stream takes a pixel with
+// the given chance per cycle, with room for the block at two clk cycles per pixel
+uint64_t paced_frame_cycles(const LdcConfig& config, uint64_t display_period, double ready_chance);
+// A display clock phase drawn from the seed, or +display_phase
+uint64_t seeded_display_phase(const Harness& harness, uint64_t period);
 
 // RESULTS
 // Waits for count whole frames. A frame cut short fails the test.
 void wait_frames(Harness& harness, unsigned count, uint64_t limit);
 // Every pixel of captured frame index against the model under config
 void check_frame(Harness& harness, unsigned index, const LdcConfig& config);
+// The pixels of a frame cut short against the start of the model's frame
+void check_partial_frame(Harness& harness, unsigned index, const LdcConfig& config);
+// Time between two points in clk periods
+double clk_periods_between(uint64_t from, uint64_t to);
 
 std::string hex(uint64_t value, unsigned digits = 8);

@@ -224,6 +224,139 @@ LDC_TEST(backpressure, harness) {
   check_frame(harness, 0, config);
 }
 
+// TREADY LOW FOR LINES
+// TREADY is held low for one, three and twenty times a 1080p line (2,200 display cycles): from
+// the first vsync, inside a line, with a TLAST beat presented, at the start of a line and late
+// in the frame. Between the holds it is random.
+
+LDC_TEST(backpressure_line, harness) {
+  LdcConfig config = lens_config(320, 180, 16);
+  load_source(harness, config, ldc_source_random(320, 180, uint32_t(harness.options().seed)));
+  load_mesh(harness, config, ldc_mesh_lens(config));
+  Traffic traffic;
+  record_traffic(harness, traffic);
+  commit_set(harness, config);
+  enable(harness);
+
+  const uint64_t line = DisplayTimingConfig().h_total;
+  const uint64_t width = config.out_width;
+  struct HoldPoint {
+    uint64_t beats;
+    uint64_t cycles;
+    uint64_t vsync;
+  };
+  const HoldPoint points[] = {
+      {0, 3 * line, 1},
+      {5 * width + 160, line, 0},
+      {10 * width - 1, line, 0},
+      {20 * width, 3 * line, 0},
+      {120 * width + 77, 20 * line, 0},
+  };
+  Display& display = harness.display;
+  uint64_t held = 0;
+  for (const auto& point : points) {
+    display.hold_ready(point.beats, point.cycles, point.vsync);
+    held += point.cycles;
+  }
+
+  display.expect_frame(config.out_width, config.out_height);
+  uint64_t frame_cycles = paced_frame_cycles(config, kFastDisplayPeriod, 0.5) + held;
+  display.set_frame_cycles(frame_cycles);
+  display.set_mode(StreamMode::random_ready, 0.5);
+  display.start(200);
+
+  uint64_t limit = frame_cycles * kFastDisplayPeriod / kClockPeriod + 2000;
+  harness.set_watchdog(harness.cycle() + limit + 1000);
+  wait_frames(harness, 1, limit);
+  report(harness, 0, &traffic);
+  check_frame(harness, 0, config);
+  check_traffic(harness, config, traffic);
+  harness.check(display.frames()[0].vsyncs == 1, "frame did not start at the first vsync");
+
+  // Each hold must have found a pixel waiting, or it tested nothing
+  for (size_t i = 0; i < display.holds().size(); ++i) {
+    const ReadyHold& hold = display.holds()[i];
+    std::printf("hold %zu: %llu cycles after %llu beats, TVALID high in %llu of them\n", i,
+                (unsigned long long)hold.cycles, (unsigned long long)hold.after_beats,
+                (unsigned long long)hold.valid_cycles);
+    harness.check(hold.done, "hold " + std::to_string(i) + " did not end within the frame");
+    harness.check(hold.valid_at_end,
+                  "TVALID low at the end of hold " + std::to_string(i) + ", so it held nothing");
+  }
+  uint32_t late = harness.apb.read(ATW_LDC_REG_FRAMES_LATE);
+  uint32_t done = harness.apb.read(ATW_LDC_REG_FRAMES_DONE);
+  harness.check(late == 0 && done == 1,
+                "FRAMES_LATE " + std::to_string(late) + " and FRAMES_DONE " + std::to_string(done));
+}
+
+// TREADY LOW ACROSS VSYNC
+// TREADY goes low after 20,000 pixels and stays low until 10,000 display cycles after the
+// second vsync, so the frame is not done when that vsync comes and must be cut. The beat
+// presented at the vsync completes when TREADY returns, the rest of the cut frame is
+// discarded, and the next frame follows whole from its TUSER.
+
+LDC_TEST(backpressure_vsync, harness) {
+  LdcConfig config = lens_config(320, 180, 16);
+  load_source(harness, config, ldc_source_random(320, 180, uint32_t(harness.options().seed)));
+  load_mesh(harness, config, ldc_mesh_lens(config));
+  commit_set(harness, config);
+  enable(harness);
+
+  const uint64_t held_beats = 20000;
+  Display& display = harness.display;
+  display.hold_ready(held_beats, 10000, 2);
+  display.expect_frame(config.out_width, config.out_height);
+  uint64_t frame_cycles = paced_frame_cycles(config, kFastDisplayPeriod, 0.7);
+  display.set_frame_cycles(frame_cycles);
+  display.set_mode(StreamMode::random_ready, 0.7);
+  display.start(200);
+  uint64_t frame_clk = frame_cycles * kFastDisplayPeriod / kClockPeriod;
+  harness.set_watchdog(harness.cycle() + 3 * frame_clk);
+
+  // Stream stalled with a pixel presented when the block sees the second vsync
+  harness.wait_for([&] { return display.arrivals().size() >= 2; }, 2 * frame_clk,
+                   "the second vsync");
+  const VsyncArrival arrival = display.arrivals()[1];
+  harness.check(arrival.beats == held_beats && arrival.tvalid && !arrival.tready,
+                "at the second vsync " + std::to_string(arrival.beats) +
+                    " beats were taken, TVALID " + std::to_string(arrival.tvalid) +
+                    " and TREADY " + std::to_string(arrival.tready) +
+                    ", so the test did not reach its case");
+
+  // The cut is counted and reported while TREADY is still held
+  uint32_t late = 0;
+  while (display.holding() && late == 0) late = harness.apb.read(ATW_LDC_REG_FRAMES_LATE);
+  harness.check(late == 1, "FRAMES_LATE reads " + std::to_string(late) +
+                               " at the end of the hold after the second vsync");
+  uint32_t last = harness.apb.read(ATW_LDC_REG_LAST_FRAME);
+  harness.check(last == (ATW_LDC_LAST_FRAME_VALID_MASK | ATW_LDC_LAST_FRAME_LATE_MASK),
+                "LAST_FRAME reads " + hex(last) + " after the cut");
+  uint32_t raw = harness.apb.read(ATW_LDC_REG_IRQ_RAW);
+  harness.check(raw & ATW_LDC_IRQ_LATE_FRAME, "IRQ_RAW reads " + hex(raw) + " after the cut");
+  harness.check(display.holding(), "TREADY returned before the cut was read");
+
+  harness.wait_for([&] { return display.frames().size() >= 2 && display.frames()[1].complete(); },
+                   2 * frame_clk, "the frame after the cut");
+  report(harness, 1, nullptr);
+  const CapturedFrame& cut = display.frames()[0];
+  std::printf("cut frame: %zu of %u pixels\n", cut.rgb.size(),
+              config.out_width * config.out_height);
+  harness.check(cut.rgb.size() == held_beats + 1,
+                "cut frame has " + std::to_string(cut.rgb.size()) + " pixels, expected " +
+                    std::to_string(held_beats + 1) + " (the beat presented at vsync, then none)");
+  check_partial_frame(harness, 0, config);
+  harness.check(display.frames()[1].vsyncs == 2, "frame after the cut did not start at vsync 2");
+  check_frame(harness, 1, config);
+
+  late = harness.apb.read(ATW_LDC_REG_FRAMES_LATE);
+  uint32_t done = harness.apb.read(ATW_LDC_REG_FRAMES_DONE);
+  last = harness.apb.read(ATW_LDC_REG_LAST_FRAME);
+  harness.check(late == 1 && done == 1,
+                "FRAMES_LATE " + std::to_string(late) + " and FRAMES_DONE " + std::to_string(done));
+  harness.check(last == ATW_LDC_LAST_FRAME_VALID_MASK,
+                "LAST_FRAME reads " + hex(last) + " after the frame that followed the cut");
+}
+
 // CHANGE OF SET BETWEEN FRAMES
 // The second set is committed while the first frame runs. It must wait for the next vsync,
 // so the first frame ends under the old set and the second runs under the new one.
@@ -259,7 +392,8 @@ LDC_TEST(two_frames, harness) {
   report(harness, 1, nullptr);
   harness.check(harness.display.frames()[1].vsyncs == 2, "second frame did not start at vsync 2");
   uint32_t status = harness.apb.read(ATW_LDC_REG_COMMIT_STATUS);
-  harness.check((status & ATW_LDC_COMMIT_STATUS_RESULT_MASK) == ATW_LDC_COMMIT_APPLIED, "COMMIT_STATUS reads " + hex(status) + " after the change");
+  harness.check((status & ATW_LDC_COMMIT_STATUS_RESULT_MASK) == ATW_LDC_COMMIT_APPLIED,
+                "COMMIT_STATUS reads " + hex(status) + " after the change");
   check_frame(harness, 0, first);
   check_frame(harness, 1, second);
 }
@@ -296,11 +430,8 @@ LDC_TEST(late_frame, harness) {
 
   const CapturedFrame& cut = display.frames()[0];
   harness.check(!cut.complete(), "first frame was not cut, so the test did not run its case");
-  std::vector<LdcPixel> expected = ldc_frame(slow, harness.model_memory());
-  for (size_t i = 0; i < cut.rgb.size(); ++i)
-    if (cut.rgb[i] != expected[i].rgb)
-      harness.fail("cut frame differs from the model at pixel " + std::to_string(i));
-  std::printf("cut frame: %zu of %zu pixels\n", cut.rgb.size(), expected.size());
+  check_partial_frame(harness, 0, slow);
+  std::printf("cut frame: %zu of %u pixels\n", cut.rgb.size(), slow.out_width * slow.out_height);
   harness.check(display.frames()[1].vsyncs == 2, "frame after the cut did not start at vsync 2");
   check_frame(harness, 1, fast);
 
@@ -349,3 +480,41 @@ LDC_TEST(panel_small, harness) {
     check_frame(harness, frame, config);
   }
 }
+
+// DISPLAY CLOCK AGAINST CLK
+// One frame with random TREADY on a display clock slower than clk, equal to it at a phase
+// drawn from the seed, and faster. The low ready chance keeps the output FIFO full and the
+// high one runs it empty.
+
+static void run_clock(Harness& harness, uint64_t period, double ready_chance) {
+  LdcConfig config = lens_config(256, 144, 16);
+  load_source(harness, config, ldc_source_random(256, 144, uint32_t(harness.options().seed)));
+  load_mesh(harness, config, ldc_mesh_lens(config));
+  Traffic traffic;
+  record_traffic(harness, traffic);
+  commit_set(harness, config);
+  enable(harness);
+
+  uint64_t phase = seeded_display_phase(harness, period);
+  harness.set_display_clock(period, phase);
+  std::printf("display_clk period %llu ps, phase %llu ps, TREADY chance %.2f\n",
+              (unsigned long long)period, (unsigned long long)phase, ready_chance);
+  Display& display = harness.display;
+  display.expect_frame(config.out_width, config.out_height);
+  uint64_t frame_cycles = paced_frame_cycles(config, period, ready_chance);
+  display.set_frame_cycles(frame_cycles);
+  display.set_mode(StreamMode::random_ready, ready_chance);
+  display.start(200);
+
+  uint64_t limit = frame_cycles * period / kClockPeriod + 2000;
+  harness.set_watchdog(harness.cycle() + limit + 1000);
+  wait_frames(harness, 1, limit);
+  report(harness, 0, &traffic);
+  check_frame(harness, 0, config);
+  check_traffic(harness, config, traffic);
+  harness.check(display.frames()[0].vsyncs == 1, "frame did not start at the first vsync");
+}
+
+LDC_TEST(clock_slow, harness) { run_clock(harness, kPanelDisplayPeriod, 0.5); }
+LDC_TEST(clock_equal, harness) { run_clock(harness, kClockPeriod, 0.8); }
+LDC_TEST(clock_fast, harness) { run_clock(harness, 2000, 0.9); }  // 500 MHz
