@@ -17,10 +17,12 @@ LDC_CACHE_ROWS ?= 16
 LDC_PARAMS := AXI_DATA_WIDTH=$(LDC_AXI_DATA_WIDTH) AXI_ADDR_WIDTH=$(LDC_AXI_ADDR_WIDTH) \
 	MAX_READ_BURSTS=$(LDC_MAX_READ_BURSTS) CACHE_ROWS=$(LDC_CACHE_ROWS)
 
-# Parameter sets linted beside the default build, each a comma-separated list of overrides
+# Parameter sets linted and elaborated beside the default build, each a comma-separated list of
+# overrides
 LDC_LINT_BUILDS ?= AXI_DATA_WIDTH=64 AXI_DATA_WIDTH=256 AXI_ADDR_WIDTH=32 AXI_ADDR_WIDTH=64 \
 	MAX_READ_BURSTS=8 MAX_READ_BURSTS=24 MAX_READ_BURSTS=64 \
 	CACHE_ROWS=8 CACHE_ROWS=32
+LDC_ELAB_BUILDS ?= $(LDC_LINT_BUILDS)
 
 .PHONY: ldc-lint ldc-elab ldc-synth
 
@@ -38,8 +40,20 @@ ldc-lint: $(LDC_DESIGN_F) $(LDC_CHECKERS_F) $(LDC_MACROS_F)
 	exit $$status
 
 # ELABORATION
+# Each build is read through a file list of its own, which sets its parameters and then names the
+# design's list. Every build runs, so one failure does not hide another.
 ldc-elab: $(LDC_DESIGN_F) $(LDC_MACROS_F)
-	$(ELAB) $(LDC_TOP) $(LDC_DESIGN_F) $(BUILD)/ldc/elab "$(LDC_MACRO_MODELS)" "$(LDC_MACRO_LIBS)"
+	@status=0; \
+	for build in default $(LDC_ELAB_BUILDS); do \
+	  folder=$(BUILD)/ldc/elab/$$(echo $$build | tr ',=' '_-'); \
+	  mkdir -p $$folder; \
+	  echo $$build | tr ',' '\n' | sed -e '/^default$$/d' -e 's/^/-G/' >$$folder/build.f; \
+	  echo "-f $(LDC_DESIGN_F)" >>$$folder/build.f; \
+	  echo "ldc-elab: $$build"; \
+	  $(ELAB) $(LDC_TOP) $$folder/build.f $$folder "$(LDC_MACRO_MODELS)" "$(LDC_MACRO_LIBS)" || \
+	    status=1; \
+	done; \
+	exit $$status
 
 # UNIT CHECKS
 # The model's self-test and SciPy check and the cache's unit testbench. Each runs, so one
