@@ -164,3 +164,87 @@ Protocol model
      - high
      - The bypass forwards the clear as a write to every slot.
      - tcache_pipe model, unit_tcache (lookup behind a clear)
+
+Lens corrector review
+---------------------
+
+The lens corrector's plan was reviewed once before its design work, in the
+same way, by a reviewer who had only the requirements and that plan. The
+fixes are in the lens corrector specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR1
+     - Abort with 20 fill bursts in flight, 6 fill requests not yet issued
+       and 200 entries queued. No new AR goes out and returning data is
+       dropped, so 26 fill entries never complete, the data side waits on
+       its head entry, ABORT_DONE rises on an idle AXI side with the queue
+       stuck, and the next frame never produces a pixel. Soft reset and the
+       late-frame cut drain the same way.
+     - high
+     - Fetch cancels unissued requests, a fill entry frees at its last beat
+       or at its cancel, the queue pops without committing, and ABORT_DONE
+       also waits for an empty queue and fill buffer. The cut and soft
+       reset use the same drain.
+     - abort_in_flight (@r8, @r64), soft_reset_traffic,
+       late_frame_inflight, the fill protocol model ldc_fill, ldc-unit-cache
+       (flushes in traffic)
+   * - LR2
+     - ``display_rst_n`` for 4 display clocks with 40 pixels in the output
+       FIFO: the read side restarts at 0 against a write pointer of 104,
+       replays stale slots with wrong TUSER and TLAST, the full test stops
+       working, and the vsync toggle's reset looks like a vsync edge.
+     - high
+     - Each reset is synchronized into the other domain, and both ends of
+       the FIFO and of the vsync crossing stay in reset until both resets
+       are released. A display-side reset cuts the clk-side frame, and a
+       clk-side reset leaves the stream idle until the next frame. No port
+       accepts a transfer in reset.
+     - reset_display_alone, reset_clk_alone, reset_both, the checkers of
+       the asynchronous FIFO and the video stream
+   * - LR3
+     - At MAX_READ_BURSTS 8 the first pixel after the directory clear needs
+       12 distinct lines with no slot collision. The tag stage holds all 8
+       fill entries and waits for 4 more that only this pixel's own commit
+       could free.
+     - medium
+     - A pixel whose misses outnumber the free fill entries goes channel by
+       channel, at most 4 lines each, and the fill buffer has at least 8
+       entries.
+     - r8_twelve_miss@r8, r8_free_entries@r8, ldc-unit-cache (r8 builds),
+       the tag pipeline model ldc_pipe
+   * - LR4
+     - Target 2 asks for 0.85 pixel per clock with the stream always ready,
+       but the stream carries one pixel per ``display_clk`` of at most
+       250 MHz, 0.588 pixel per clock, so the FIFO throttles the scan below
+       the target.
+     - medium
+     - The target is measured as pixels written into the output FIFO per
+       clock, with ``display_clk`` at 425 MHz in that test.
+     - target_throughput, lens_throughput on each build
+   * - LR5
+     - Frame N is late. Set A has been pending since before its vsync, and
+       a commit of set B during the cut replaces it, so A never runs, while
+       a commit completing at the vsync waits a whole frame more.
+     - medium
+     - At vsync the pending set moves to a due set, which becomes active
+       when the frame ends. A commit in the vsync cycle or later stays
+       pending for the following vsync.
+     - commit_due_set, commit_vsync_cycle
+   * - LR6
+     - The memory table gave 48 KB for the cache data, against 96 KB for
+       3 planes x 4 banks x 512 x 128 bits, and at CACHE_ROWS 32 the
+       directory is 7,168 bits per bank, above the 4,096-bit array limit.
+     - low
+     - The table says 96 KB, and at 32 rows the directory's tags are kept
+       in two parts.
+     - ``make ldc-synth LDC_CACHE_ROWS=32`` (largest flop array 3,840 bits,
+       48 cache data macros), ``make ldc-lint`` and ``ldc-elab`` at
+       CACHE_ROWS 32, lens_throughput@c32

@@ -24,33 +24,154 @@ watchdog or a stream that stalls inside a frame. Single-frame tests also
 require the block to read exactly the source lines and mesh bursts that the
 model says the frame needs.
 
-=================  ==========================================================
-test               what it covers
-=================  ==========================================================
-smoke              ID register, a 64x48 frame through an identity mesh
-identity_1080      a 1920x1080 random source copied exactly through an
-                   identity mesh (output, model and source agree)
-lens_profile       a 1920x1080 frame of the target lens profile on a ramp
-                   source, then the SciPy comparison of its case folder
-grid_16, _32, _64  each grid spacing, on a 480x270 lens mesh
-odd_size           a 1000x563 output at spacing 64 with padded pitches
-edges              coordinates on, just inside, just outside and far beyond
-                   every edge of a 100x70 source whose last line is part used
-split_offsets      R eight rows above G and B eight below, so every pixel
-                   splits for a slot collision
-backpressure       random ``TREADY`` high one cycle in three
-two_frames         a set committed during frame 1 with a new source, mesh,
-                   spacing and pitch, applied at vsync 2
-late_frame         a frame cut by vsync with split pixels in flight, then a
-                   whole frame under the set committed meanwhile; the counters
-                   FRAMES_LATE and FRAMES_DONE
-panel_small        a 320x180 panel at 222.75 MHz, two frames with no
-                   underrun
-=================  ==========================================================
+Frames and sampling:
 
-The test list (``LDC_TESTS`` in ``dv/ldc/tb/tests.mk``) also runs smoke,
-grid_16, split_offsets and edges on the builds with 64-bit and 256-bit data,
-8 and 64 outstanding bursts, and 8 and 32 cached rows.
+=====================  ======================================================
+test                   what it covers
+=====================  ======================================================
+smoke                  ID register, a 64x48 frame through an identity mesh
+identity_1080          a 1920x1080 random source copied exactly through an
+                       identity mesh (output, model and source agree)
+lens_profile           a 1920x1080 frame of the target lens profile on a ramp
+                       source, then the SciPy comparison of its case folder
+grid_16, _32, _64      each grid spacing, on a 480x270 lens mesh
+odd_size               a 1000x563 output at spacing 64 with padded pitches
+edges                  coordinates on, just inside, just outside and far
+                       beyond every edge of a 100x70 source whose last line
+                       is part used
+split_offsets          R eight rows above G and B eight below, so every pixel
+                       splits for a slot collision
+two_frames             a set committed during frame 1 with a new source,
+                       mesh, spacing and pitch, applied at vsync 2
+late_frame             a frame cut by vsync with split pixels in flight, then
+                       a whole frame under the set committed meanwhile
+=====================  ======================================================
+
+Commit and late frames:
+
+=====================  ======================================================
+test                   what it covers
+=====================  ======================================================
+commit_next_vsync      a set committed at pixel 1,024 applies at the next
+                       vsync, with COMMIT_STATUS, STATUS, IRQ_RAW, ``irq``,
+                       the frame counters and LAST_FRAME
+commit_vsync_cycle     the COMMIT access completing in each of 21 clk cycles
+                       around the arrival of vsync, random display phase:
+                       each commit applies at exactly one vsync and the
+                       change from this vsync to the next happens once
+commit_replace         a second commit before vsync replaces the first, whose
+                       buffers are never read
+commit_rejected        20 invalid sets covering rules 1 to 7 and eight that
+                       break two rules (the first in order is reported), sets
+                       ending exactly at the top of the address space
+                       accepted, a pending set kept through a rejection, and
+                       every frame unchanged
+commit_due_set         a set pending at the vsync of a late frame runs next,
+                       and a set committed during the drain runs after it; a
+                       commit during a drain with nothing pending waits for
+                       the following vsync
+late_frame_inflight    vsync with all 32 reads outstanding: the cut frame,
+                       FRAMES_LATE, LATE_FRAME, LAST_FRAME, the byte counters,
+                       and a beat-by-beat stream check that nothing of the old
+                       frame follows the new TUSER
+=====================  ======================================================
+
+Read errors (the model predicts every poisoned pixel from the error
+addresses):
+
+=====================  ======================================================
+test                   what it covers
+=====================  ======================================================
+line_error             SLVERR and DECERR on six source lines, one in the last
+                       row the frame reads and one failing on a later beat
+                       only; the line log, READ_ERRORS, the READ_ERROR
+                       interrupt, write-one-to-clear, the log and counter
+                       clears
+mesh_error             errors on mesh bursts of the first, a middle and the
+                       last mesh row; the mesh log, MESH_ERRORS, MESH_ERROR
+errors_two_frames      errors, a clean frame, errors with a new error colour,
+                       then a cleared log: logs hold the first failure until
+                       cleared, counters accumulate, no poison carries over
+error_mixed            line and mesh errors in one frame with R and B apart
+                       from G, lines poisoned through R alone and B alone
+=====================  ======================================================
+
+Abort and resets:
+
+=====================  ======================================================
+test                   what it covers
+=====================  ======================================================
+abort_idle             abort with a set pending and no frame running
+abort_in_flight        abort with every read outstanding and lines still
+                       needed: no AR after the abort, ABORT_DONE and its
+                       interrupt never while a read is outstanding, byte
+                       counters, then a whole frame after ENABLE
+soft_reset_traffic     soft reset in the same traffic with a pending set and
+                       a logged error: sets kept, logs and counters cleared,
+                       the pending set applied; an idle soft reset after an
+                       abort
+reset_clk_alone        ``rst_n`` of 4, 8 and 40 cycles mid-frame with the
+                       output FIFO full: ports idle in reset, APB in the
+                       first cycle after it, a vsync in the first display
+                       cycle after it, reset values, a whole frame after
+reset_display_alone    ``display_rst_n`` of 4 and 40 display cycles, with and
+                       without a vsync at release: no TVALID in reset, the
+                       clk-side frame cut and counted, TUSER on the first
+                       beat after
+reset_both             both resets, released in either order
+=====================  ======================================================
+
+Stream, clocks and targets:
+
+=====================  ======================================================
+test                   what it covers
+=====================  ======================================================
+backpressure           random ``TREADY`` high one cycle in three
+backpressure_line      ``TREADY`` low for 1, 3 and 20 line times at a frame
+                       start, inside a line, on a TLAST beat and late
+backpressure_vsync     the stream stalled across vsync: the cut, the discard
+                       to start of frame, the next frame whole
+clock_slow             ``display_clk`` at 222.75 MHz with random ``TREADY``
+clock_equal            ``display_clk`` at 425 MHz, random phase
+clock_fast             ``display_clk`` at 500 MHz
+panel_small            a 320x180 panel at 222.75 MHz, two frames with no
+                       underrun
+target_throughput      the target profile at 1920x1080, 160-cycle reads,
+                       ``display_clk`` at 425 MHz: at least 0.85 pixel per
+                       clk, source bytes at most 1.25 times the frame (AR
+                       bursts and SOURCE_BYTES), first pixel within 4,000
+                       cycles of vsync
+target_panel_1080p90   two frames at 1080p 90 Hz panel timing with no
+                       active-video cycle that finds the stream empty
+target_mesh_latency    first mesh read within 64 cycles of the vsync that
+                       applies a new mesh base or spacing
+=====================  ======================================================
+
+Parameter range:
+
+=====================  ======================================================
+test                   what it covers
+=====================  ======================================================
+lens_throughput        the target profile at 1920x1080 on each build but the
+                       default, its throughput beside the specification's
+                       bounds, and its line reads against a walk of the
+                       directory
+high_addresses         buffers ending at the top of a 32-bit and a 64-bit
+                       address space, and one line past it rejected
+r8_twelve_miss         at 8 reads, a first pixel that misses 12 lines with
+                       no slot collision
+r8_free_entries        at 8 reads, pixels whose misses outnumber the free
+                       fill entries
+=====================  ======================================================
+
+The test list (``LDC_TESTS`` in ``dv/ldc/tb/tests.mk`` and the group lists
+beside it) also runs smoke, grid_16, split_offsets, edges, the error tests
+and the abort on the builds with 64-bit and 256-bit data, 8 and 64
+outstanding bursts and 8 and 32 cached rows, and lens_throughput on every
+value of each parameter but the default: data width 64 and 256, 8, 24 and
+64 bursts, 8 and 32 rows, and address width 32 and 64 (high_addresses). An
+entry on ``LDC_KNOWN_FAILURES`` still runs and is reported, and does not
+fail the list.
 
 Cache unit testbench
 --------------------
