@@ -80,3 +80,47 @@ LDC_TEST(tiny_sizes, harness) {
   harness.check(done >= count, "FRAMES_DONE reads " + std::to_string(done) + " after " +
                                    std::to_string(count) + " frames");
 }
+
+// LARGEST SIZES
+// The widest output takes 129 mesh points a row and the tallest 129 mesh rows, the most the
+// mesh ring and its row count hold at spacing 16.
+
+LDC_TEST(largest_sizes, harness) {
+  const uint32_t seed = uint32_t(harness.options().seed);
+  const Sizes frames[] = {{2048, 8, 2048, 8, 16}, {24, 2048, 24, 2048, 16}};
+
+  std::vector<LdcConfig> configs;
+  uint64_t frame_cycles = 0;
+  for (unsigned k = 0; k < 2; ++k) {
+    const Sizes& sizes = frames[k];
+    LdcConfig config =
+        make_config(sizes.src_width, sizes.src_height, sizes.out_width, sizes.out_height,
+                    sizes.spacing, kHigh + 0x0100'0000 + k * 0x100'0000,
+                    kHigh + 0x0800'0000 + k * 0x10'0000);
+    load_source(harness, config,
+                ldc_source_random(sizes.src_width, sizes.src_height, seed + k));
+    load_mesh(harness, config, ldc_mesh_random(config, seed + k, 2 * 256, 2 * 256));
+    harness.display.expect_frame(sizes.out_width, sizes.out_height);
+    frame_cycles = std::max(frame_cycles, generous_frame_cycles(config));
+    configs.push_back(config);
+  }
+
+  commit_set(harness, configs[0]);
+  enable(harness);
+  run_fast_display(harness, frame_cycles);
+  const uint64_t frame_clk = frame_cycles * kFastDisplayPeriod / kClockPeriod;
+  harness.set_watchdog(harness.cycle() + 4 * frame_clk);
+
+  const Display& display = harness.display;
+  harness.wait_for([&] { return display.vsyncs() >= 1; }, 2 * frame_clk, "vsync 1");
+  harness.step(50);
+  commit_set(harness, configs[1]);
+
+  wait_frames(harness, 2, 3 * frame_clk);
+  for (unsigned k = 0; k < 2; ++k) {
+    harness.check(display.frames()[k].vsyncs == k + 1,
+                  "frame " + std::to_string(k) + " began after vsync " +
+                      std::to_string(display.frames()[k].vsyncs));
+    check_frame(harness, k, configs[k]);
+  }
+}
