@@ -2,17 +2,27 @@
 # Apply one mutant of the table to a copy of rtl/ and run its test there.
 # Usage: run.sh ID | run.sh --baseline TEST | run.sh --apply ID
 # Prints one line: ID RESULT detail, with RESULT one of KILLED, SURVIVED, NOT_BUILT, TIMEOUT,
-# NO_VERDICT or GONE. A baseline run prints PASS or FAIL for the test on the unchanged RTL.
-# --apply stops after the mutation and prints APPLIED, for the equivalence proofs.
+# NO_VERDICT, NOT_JUDGED or GONE. A baseline run prints PASS or FAIL for the test on the
+# unchanged RTL. --apply stops after the mutation and prints APPLIED, for the equivalence proofs.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=${MUTANT_TABLE:-$root/dv/mutants/mutants.tsv}
 build=${MUTANT_BUILD:-$root/build/mutants}
+slot_dir=${MUTANT_SLOT_DIR:-$build}
+export PYTHON_ENV=${PYTHON_ENV:-$slot_dir/python}
 timeout_s=${MUTANT_TIMEOUT:-300}
 make_jobs=${MUTANT_MAKE_JOBS:-1}
 slots=${MUTANT_SLOTS:-1}
 tcache_configs=${MUTANT_TCACHE_CONFIGS:-16-8-64 32-32-128 64-64-256}
+ldc_cache_configs=${MUTANT_LDC_CACHE_CONFIGS:-16-32-128 8-8-64 32-8-256}
+
+# A baseline is named after its test, with every character that is not safe in a file or make
+# target name replaced (ldc:grid_16@1@w64 runs as baseline-ldc-grid_16.1.w64).
+baseline_id() {
+  local test=${1//@/.}
+  echo "baseline-${test//:/-}"
+}
 
 # ROW
 apply_only=0
@@ -21,8 +31,8 @@ if [ "${1:-}" = "--apply" ]; then
   shift
 fi
 if [ "${1:-}" = "--baseline" ]; then
-  id=baseline-${2//@/+}
   test=$2
+  id=$(baseline_id "$test")
   file=""
 else
   id=$1
@@ -58,6 +68,15 @@ for entry in "$root"/*; do
     *) ln -s "$entry" "$dir/$name" ;;
   esac
 done
+
+# BASELINE
+# A row whose test did not pass on the unchanged RTL cannot be judged, so it is not run.
+if [ -n "$file" ] && [ "$apply_only" -eq 0 ]; then
+  baseline=$build/$(baseline_id "$test")/result
+  if [ -f "$baseline" ] && ! grep -q '^[^ ]* PASS' "$baseline"; then
+    finish NOT_JUDGED "baseline of $test did not pass"
+  fi
+fi
 
 # MUTATION
 # The old text must be on its line. A line that moved with an edit above it is taken at the
@@ -117,18 +136,19 @@ verdict() {
 # model. The row's RTL replaces the folder's own, and every product of the last build is removed
 # first, so that nothing built from another row's RTL can be run.
 slot=""
+mkdir -p "$slot_dir"
 for number in $(seq 1 "$slots"); do
-  exec 9>"$build/slot$number.lock"
+  exec 9>"$slot_dir/slot$number.lock"
   if flock -n 9; then
-    slot=$build/slot$number
+    slot=$slot_dir/slot$number
     break
   fi
 done
 if [ -z "$slot" ]; then
   number=$((RANDOM % slots + 1))
-  exec 9>"$build/slot$number.lock"
+  exec 9>"$slot_dir/slot$number.lock"
   flock 9
-  slot=$build/slot$number
+  slot=$slot_dir/slot$number
 fi
 
 mkdir -p "$slot/build"
@@ -168,6 +188,74 @@ case $test in
       finish NOT_BUILT "see $dir/test.log"
     fi
     result=$(verdict $code "$dir/test.log" "PASS $test")
+    ;;
+  ldc-unit-cache)
+    # BUILD AND RUN THE CORRECTOR'S CACHE TESTBENCH
+    # Three builds, which between them take every value of each build parameter once. The seed
+    # logs carry the verdicts, since make's own FAIL lines follow a crash as well.
+    timeout "$timeout_s" make --no-print-directory -C "$slot" BUILD=build \
+      LDC_CACHE_UNIT_CONFIGS="$ldc_cache_configs" "$test" </dev/null >"$dir/test.log" 2>&1
+    code=$?
+    if grep -q "no build (see" "$dir/test.log"; then
+      finish NOT_BUILT "see $dir/test.log"
+    fi
+    for config in $ldc_cache_configs; do
+      for log in "$slot/build/ldc_unit_cache/$config"/seed*.log; do
+        [ -f "$log" ] && sed "s|^|$config $(basename "$log" .log): |" "$log"
+      done
+    done >"$dir/seeds.log"
+    sed -n 's/^[^ ]* seed[0-9]*: //p' "$dir/seeds.log" >"$dir/seeds.verdict"
+    result=$(verdict $code "$dir/seeds.verdict" "PASS")
+    if [ "$result" = SURVIVED ] && ! grep -qx "PASS $test" "$dir/test.log"; then
+      result=NO_VERDICT
+    fi
+    ;;
+  ldc:*)
+    # BUILD AND RUN A TOP-LEVEL CORRECTOR TEST
+    # The entry's testbench path, options and case check come from the corrector's test list,
+    # given the entry alone so that the rule for its parameter set is made.
+    entry=${test#ldc:}
+    name=$(echo "$entry" | cut -d@ -f1)
+    seed=$(echo "$entry" | cut -d@ -f2)
+    tag=$(echo "$entry" | cut -s -d@ -f3)
+    query=$(make --no-print-directory -s -C "$slot" -f Makefile BUILD=build LDC_TESTS="$entry" \
+      -f <(printf 'mutant-query:\n\t@echo "$(LDC_TEST_BUILD_%s)"\n' "$tag"
+        printf '\t@echo "$(call ldc_entry_tb,%s)"\n' "$entry"
+        printf '\t@echo "$(LDC_TEST_ARGS_%s)"\n' "$name"
+        printf '\t@echo "$(LDC_TEST_CASE_CHECK_%s)"\n' "$name") mutant-query 2>"$dir/query.log")
+    params=$(sed -n 1p <<<"$query")
+    tb_path=$(sed -n 2p <<<"$query")
+    args=$(sed -n 3p <<<"$query")
+    check=$(sed -n 4p <<<"$query")
+    if [ -n "$tag" ] && [ -z "$params" ]; then
+      finish NO_VERDICT "no parameter set $tag"
+    fi
+    if [ -z "$tb_path" ]; then
+      finish NO_VERDICT "no testbench for $entry (see $dir/query.log)"
+    fi
+    if ! make_in LDC_TESTS="$entry" "$tb_path" >"$dir/build.log" 2>&1; then
+      finish NOT_BUILT "see $dir/build.log"
+    fi
+    tb=$slot/$tb_path
+    if [ ! -x "$tb" ]; then
+      finish NOT_BUILT "no testbench at $tb"
+    fi
+    (cd "$slot" && timeout "$timeout_s" "$tb" --test "$name" --seed "$seed" $args \
+      +case="$dir/case" </dev/null >"$dir/test.log" 2>&1)
+    code=$?
+    result=$(verdict $code "$dir/test.log" "PASS $name")
+
+    # The case check runs in the Python environment of the outer build, made once under a lock.
+    if [ "$result" = SURVIVED ] && [ -n "$check" ]; then
+      if ! flock "$slot_dir/python.lock" make --no-print-directory -C "$root" python-env \
+        >"$dir/python.log" 2>&1; then
+        finish NO_VERDICT "$test: the Python environment of its case check was not made"
+      fi
+      if ! (cd "$slot" && $check "$dir/case" >>"$dir/test.log" 2>&1); then
+        echo "FAIL $name: case check failed" >>"$dir/test.log"
+        result=KILLED
+      fi
+    fi
     ;;
   *)
     # BUILD AND RUN A TOP-LEVEL TEST
