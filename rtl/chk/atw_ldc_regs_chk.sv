@@ -131,14 +131,12 @@ module atw_ldc_regs_chk #(
       result == RESULT_REJECTED && rule >= 8'd1 && rule <= 8'd7)
   else $error("atw_ldc_regs: rejected commit not reported with a rule");
 
+  // One $stable of the three sets together, because a single property with three or more
+  // sampled-value calls slows the whole simulation several times over.
   a_reject_keeps_sets :
   assert property (@(posedge clk) disable iff (!rst_n) commit_reject && !vsync_pulse &&
       !set_apply |=> $stable(
-      pending_set
-  ) && $stable(
-      due_set
-  ) && $stable(
-      active_set
+      {pending_set, due_set, active_set}
   ))
   else $error("atw_ldc_regs: rejected commit changed a configuration set");
 
