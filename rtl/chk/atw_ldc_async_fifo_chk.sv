@@ -54,9 +54,8 @@ module atw_ldc_async_fifo_chk #(
   else $error("atw_ldc_async_fifo: level %0d past the depth", occupancy);
 
   // PREVIOUS CYCLE
-  // Copies of the last sample in each domain, used instead of $past and $stable, which the
-  // simulator runs slowly. The stopped flags start low so that the first edge, which has no
-  // earlier sample, checks nothing.
+  // Copies of the last sample in each domain. The stopped flags start low so that the first
+  // edge, which has no earlier sample, checks nothing.
   logic [$clog2(DEPTH+1)-1:0] write_gray_prev_reg;
   logic [$clog2(DEPTH+1)-1:0] read_gray_prev_reg;
   /* verilator lint_off PROCASSINIT */

@@ -223,8 +223,7 @@ module atw_ldc_fetch_chk #(
   end
 
   // PREVIOUS CYCLE
-  // Copies of the last sample, used instead of $past and $stable, which the simulator runs
-  // slowly.
+  // Copies of the last sample
   localparam int MESH_REQUEST_W = `ATW_LDC_MESH_ROW_W + `ATW_LDC_MESH_BURST_W;
   localparam int FILL_REQUEST_W = FILL_ID_W + `ATW_LDC_LINE_ROW_W + `ATW_LDC_LINE_COLUMN_W;
   localparam int AR_W = ID_W + ADDR_W + 8 + 3 + 2 + 4 + 3;

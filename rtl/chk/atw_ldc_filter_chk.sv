@@ -97,8 +97,7 @@ module atw_ldc_filter_chk (
   end
 
   // PREVIOUS CYCLE
-  // Copies of the last sample, used instead of $past and $stable, which the simulator runs
-  // slowly.
+  // Copies of the last sample
   localparam int TEXEL_W = CHANNELS * (`ATW_LDC_QUAD_W + 2 * `ATW_LDC_FRAC_W + 2) + 5;
   localparam int PIXEL_W = `ATW_LDC_RGB_W + 3;
 

@@ -46,9 +46,8 @@ module atw_ldc_frame_chk (
   assign scan_beat  = {scan_sof, scan_eol, scan_eof, scan_x, scan_y};
 
   // PREVIOUS CYCLE
-  // Plain copies stand in for $past and $stable, which the simulator runs slowly. Only the
-  // hold flag is reset, because the other copies must still hold what was sampled in the
-  // last cycle of reset.
+  // Only the hold flag is reset, because the other copies must still hold what was sampled in
+  // the last cycle of reset.
   logic rst_n_reg;
   logic flush_reg;
   logic scan_wait_reg;

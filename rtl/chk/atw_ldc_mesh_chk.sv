@@ -127,7 +127,7 @@ module atw_ldc_mesh_chk #(
   end
 
   // PREVIOUS CYCLE
-  // Copies of the last sample, used instead of $stable, which the simulator runs slowly.
+  // Copies of the last sample
   logic [26:0] scan_beat;
   logic [13:0] request;
   logic [153:0] coordinate;

@@ -36,8 +36,7 @@ module atw_ldc_out_chk (
   assign video_beat  = {m_axis_video_tlast, m_axis_video_tuser, m_axis_video_tdata};
 
   // PREVIOUS CYCLE
-  // Copies of the last sample in each domain, used instead of $past and $stable, which the
-  // simulator runs slowly.
+  // Copies of the last sample in each domain
   logic        rst_n_reg;
   logic        pixel_wait_reg;
   logic [26:0] pixel_beat_reg;

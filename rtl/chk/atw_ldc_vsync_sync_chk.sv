@@ -17,9 +17,8 @@ module atw_ldc_vsync_sync_chk #(
   localparam int AGE_LIMIT = MAX_LATENCY + 2;
 
   // DISPLAY SIDE
-  // Copies of the last display_clk sample, used instead of $past, which the simulator runs
-  // slowly. The stopped flag starts low so that the first edge, which has no earlier
-  // sample, checks nothing.
+  // Copies of the last display_clk sample. The stopped flag starts low so that the first
+  // edge, which has no earlier sample, checks nothing.
   logic display_rst_n_reg;
   logic toggle_prev_reg;
   logic vsync_allowed_reg;  // running bit and vsync together
