@@ -3,9 +3,11 @@ RTL mutation campaign
 
 We measure how well the tests see faults by planting one-line faults in a copy
 of the RTL and running, for each, the one test that should catch it. The faults
-are deliberate test bugs. They live in the table ``dv/mutants/mutants.tsv`` and
+are deliberate test bugs. They live in two tables, ``dv/mutants/mutants.tsv``
+for the engine and ``dv/mutants/ldc_mutants.tsv`` for the lens corrector, and
 are applied to a copy of ``rtl/`` under the build folder, never to the product,
-which has no switch for them.
+which has no switch for them. The engine's table is described first, and the
+corrector's in its own section below.
 
 Drawing the lines
 -----------------
@@ -69,9 +71,10 @@ Running
 -------
 
 ``make mutants`` first runs every test named in the table on the unchanged
-RTL. A test that does not pass there leaves its rows unjudged, and the target
-fails. Then ``dv/mutants/run.sh`` takes each row: it copies ``rtl/`` to
-``build/mutants/<id>/``, checks the old text at its line, replaces that line
+RTL. A test that does not pass there leaves its rows unjudged (NOT_JUDGED),
+and the target fails. Then ``dv/mutants/run.sh`` takes each row: it copies
+``rtl/`` to ``build/mutants/<id>/`` (``build/mutants/ldc/<id>/`` for the
+corrector), checks the old text at its line, replaces that line
 and builds and runs the named test on the copy. A line that moved with an
 edit above it is taken where its text occurs nearest to the drawn line number.
 The rows run ``MUTANT_JOBS`` at a time, which defaults to ``TEST_JOBS``.
@@ -114,10 +117,12 @@ with the unchanged one. A proof passes only when eqy reports every partition
 proved, or when SymbiYosys closes the miter by k-induction, within
 ``MUTANT_PROOF_TIMEOUT`` (600 s).
 
-The target prints ``N killed, N survived (N proved equivalent), N not built``
-and fails on a survivor with neither a proof nor a waiver, on any other result
-than KILLED or SURVIVED, and on more than two waivers. A waiver is the reason
-written in the last column of its row.
+The target prints, for each table, ``N killed, N survived (N proved
+equivalent), N not built, N waived`` and fails on a survivor with neither a
+proof nor a waiver, on any other result than KILLED or SURVIVED, and on more
+than two waivers in a table. A waiver is the reason written in the last
+column of its row. ``MUTANT_BLOCKS`` (``engine ldc`` by default) selects the
+tables, whose rows share the work folders.
 
 Results
 -------
@@ -261,3 +266,103 @@ Two rows are waived, with the reason in the table:
   unmapped and write-only addresses, so ``regs_reset_values`` does not see it
   (it survived that test). Only PRDATA of an accepted write changes, which
   APB ignores and the interface document leaves open.
+
+Lens corrector table
+--------------------
+
+The corrector's table was drawn by ``draw.py --block ldc`` from the files of
+``rtl/ldc.f``, with the same classifier and operators. The shared
+primitives, the macro models, the top level and the two crossings
+(``atw_ldc_vsync_sync`` and ``atw_ldc_reset_bridge``) are left out, so every
+row falls in one of the seven units (regs, frame, mesh, cache, fetch,
+filter and out, where ``atw_ldc_async_fifo`` belongs to out). Each unit's
+candidates of each class are shuffled on their own, with the seed 425, the
+class and the unit name, and the units take turns in that fixed order, so
+each unit has four or five rows, 15 control and 15 data in all. Two more
+rules keep every row judgeable. A condition on parameters alone is not a
+candidate, because a fault there only selects another build's generate
+branch or stops the build. A line in a generate branch that the default
+build leaves out names a test on a build that has it (``smoke@1@w64`` for
+the 64-bit branch of the mesh row reader).
+
+A corrector row names ``ldc-unit-cache`` or a top-level test as
+``ldc:NAME@SEED`` or ``ldc:NAME@SEED@SET``. The cache rows run the cache
+testbench on three of its builds (16-32-128, 8-8-64 and 32-8-256 as rows,
+bursts and data width), which take every value of each parameter once, and
+a kill is read from the seed logs. The top-level rows run the corrector's
+testbench of the entry's parameter set. A baseline is named after its test,
+with ``@`` and ``:`` replaced (``baseline-ldc-smoke.1.w64``).
+
+===  ====================  =======  ==============  ====================  ==========
+id   file                  class    operator        test                  result
+===  ====================  =======  ==============  ====================  ==========
+l01  atw_ldc_regs.v        control  zero_to_one     abort_idle@1          killed
+l02  atw_ldc_frame.v       control  zero_to_one     smoke@1               killed
+l03  atw_ldc_mesh.v        control  zero_to_one     smoke@1               killed
+l04  atw_ldc_cache_tag.v   control  zero_to_one     ldc-unit-cache        killed
+l05  atw_ldc_fetch.v       control  and_to_or       smoke@1               killed
+l06  atw_ldc_filter.v      control  zero_to_one     soft_reset_traffic@1  equivalent
+l07  atw_ldc_out.v         control  zero_to_one     smoke@1               killed
+l08  atw_ldc_regs.v        control  or_to_and       abort_idle@1          killed
+l09  atw_ldc_frame.v       control  zero_to_one     smoke@1               killed
+l10  atw_ldc_mesh_rows.v   control  plus1_to_plus2  largest_sizes@1       killed
+l11  atw_ldc_cache_fill.v  control  not_removed     ldc-unit-cache        killed
+l12  atw_ldc_fetch.v       control  zero_to_one     smoke@1               killed
+l13  atw_ldc_filter.v      control  zero_to_one     smoke@1               killed
+l14  atw_ldc_async_fifo.v  control  eq_to_ne        smoke@1               killed
+l15  atw_ldc_regs.v        control  one_to_zero     mesh_error@1          killed
+l16  atw_ldc_frame.v       data     eq_to_ne        tiny_sizes@1          killed
+l17  atw_ldc_mesh_rows.v   data     zero_to_one     smoke@1@w64           equivalent
+l18  atw_ldc_cache_tag.v   data     zero_to_one     ldc-unit-cache        equivalent
+l19  atw_ldc_fetch.v       data     eq_to_ne        mesh_error@1          killed
+l20  atw_ldc_filter.v      data     zero_to_one     smoke@1               killed
+l21  atw_ldc_out.v         data     and_to_or       smoke@1               killed
+l22  atw_ldc_regs.v        data     zero_to_one     abort_idle@1          killed
+l23  atw_ldc_frame.v       data     eq_to_ne        smoke@1               killed
+l24  atw_ldc_mesh_rows.v   data     zero_to_one     smoke@1@w64           killed
+l25  atw_ldc_cache_tag.v   data     zero_to_one     ldc-unit-cache        killed
+l26  atw_ldc_fetch.v       data     zero_to_one     smoke@1               equivalent
+l27  atw_ldc_filter.v      data     zero_to_one     smoke@1               equivalent
+l28  atw_ldc_out.v         data     zero_to_one     smoke@1               waived
+l29  atw_ldc_regs.v        data     one_to_zero     smoke@1               killed
+l30  atw_ldc_frame.v       data     zero_to_one     smoke@1               killed
+===  ====================  =======  ==============  ====================  ==========
+
+The test names are those of the corrector's test plan, without the
+``ldc:`` prefix. The first run used the drawn tests (``grid_16`` and the
+cache testbench) and left eight rows alive. Each killed row then moved to
+the cheapest entry of the test list that kills it, mostly ``smoke``. Two
+survivors needed new tests, which now kill them: l10 doubles the step of the
+mesh row count, which shows only at 129 mesh rows (``largest_sizes``, a
+24x2048 output), and l16 puts the end of frame on the first pixel of a
+one-line output (``tiny_sizes``).
+
+Five rows are proved equivalent by miters built as the engine's are, each
+closed by Boolector at depth 2 in 2 to 12 seconds. Both copies start in the
+same free state with reset in any cycle, every output port is asserted
+equal, and submodules that the line does not touch are cut
+(``atw_fifo_cut.sv``, ``atw_ram_sp_cut.sv``, ``atw_ldc_cache_dir_cut.sv``).
+Where equivalence rests on a rule of a neighbouring unit or of AXI, that
+rule is an assumption of the miter, and the proof was seen to fail without
+it:
+
+- l06 (reset value of the filter's ``running_reg``): no flush in the first
+  cycle after the unit's reset, which the register unit cannot request.
+- l17 (a default of the second mesh point in the 64-bit branch), at
+  AXI_DATA_WIDTH 64: no assumption, the point is never stored in that
+  build.
+- l18 (a default of the forwarded tag), at CACHE_ROWS 8 and MAX_READ_BURSTS
+  8: no assumption, the tag is read only where forwarding is set.
+- l26 (the default beat index), at MAX_READ_BURSTS 8: an R beat carries one
+  of the IDs that fetch issues (0 to MAX_READ_BURSTS).
+- l27 (reset value of the filter's partial pixel): the entries of one pixel
+  carry every channel between them, the split-entry rule of the lens
+  corrector specification.
+
+One row is waived, with its reason in the table. l28 sets the reset value of
+the display side's discard flag, which matters only while the head of the
+output FIFO is not a start of frame. After either reset both ends of the
+FIFO start empty, and no pixel of a frame cut by the reset is written, so the
+first entry is a start of frame that both copies load in the same cycle. A
+miter would need that as an assumption about the whole block rather than
+about one neighbour, and none was written.
