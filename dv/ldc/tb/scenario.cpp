@@ -45,11 +45,25 @@ void load_mesh(Harness& harness, const LdcConfig& config, const std::vector<LdcM
                     true, false);
 }
 
-void commit_set(Harness& harness, const LdcConfig& config) {
-  unsigned rule = ldc_validate(config, kAxiAddrWidth);
-  if (rule != 0) harness.fail("test set breaks validation rule " + std::to_string(rule));
+uint32_t read_register(Harness& harness, uint32_t addr) {
+  bool slverr = false;
+  uint32_t value = harness.apb.read(addr, &slverr);
+  harness.check(!slverr, "PSLVERR on a read of " + hex(addr, 3));
+  return value;
+}
 
-  ApbDriver& apb = harness.apb;
+void write_register(Harness& harness, uint32_t addr, uint32_t value, uint32_t strobe) {
+  bool slverr = false;
+  harness.apb.write(addr, value, strobe, &slverr);
+  harness.check(!slverr, "PSLVERR on a write to " + hex(addr, 3));
+}
+
+void expect_register(Harness& harness, uint32_t addr, uint32_t expected, const std::string& name) {
+  uint32_t value = read_register(harness, addr);
+  harness.check(value == expected, name + " reads " + hex(value) + ", expected " + hex(expected));
+}
+
+void write_shadow(Harness& harness, const LdcConfig& config) {
   const std::pair<uint32_t, uint32_t> writes[] = {
       {ATW_LDC_REG_SRC_BASE_LO, uint32_t(config.src_base)},
       {ATW_LDC_REG_SRC_BASE_HI, uint32_t(config.src_base >> 32)},
@@ -63,15 +77,20 @@ void commit_set(Harness& harness, const LdcConfig& config) {
       {ATW_LDC_REG_ERROR_COLOUR, config.error_colour},
   };
   for (const auto& write : writes) {
-    bool slverr = false;
-    apb.write(write.first, write.second, 0xf, &slverr);
-    harness.check(!slverr, "PSLVERR on a write to " + hex(write.first, 3));
-    uint32_t readback = apb.read(write.first);
+    write_register(harness, write.first, write.second);
+    uint32_t readback = read_register(harness, write.first);
     harness.check(readback == write.second, "register " + hex(write.first, 3) + " reads " +
                                                  hex(readback) + " after writing " +
                                                  hex(write.second));
   }
+}
 
+void commit_set(Harness& harness, const LdcConfig& config) {
+  unsigned rule = ldc_validate(config, kAxiAddrWidth);
+  if (rule != 0) harness.fail("test set breaks validation rule " + std::to_string(rule));
+  write_shadow(harness, config);
+
+  ApbDriver& apb = harness.apb;
   bool slverr = false;
   apb.write(ATW_LDC_REG_COMMIT, 1, 0xf, &slverr);
   harness.check(!slverr, "PSLVERR on COMMIT");

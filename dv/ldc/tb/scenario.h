@@ -18,6 +18,13 @@ LdcConfig make_config(unsigned src_width, unsigned src_height, unsigned out_widt
 void load_source(Harness& harness, const LdcConfig& config, const std::vector<uint32_t>& texels);
 void load_mesh(Harness& harness, const LdcConfig& config, const std::vector<LdcMeshPoint>& points);
 
+// REGISTERS
+// Accesses that fail the test on PSLVERR
+uint32_t read_register(Harness& harness, uint32_t addr);
+void write_register(Harness& harness, uint32_t addr, uint32_t value, uint32_t strobe = 0xf);
+void expect_register(Harness& harness, uint32_t addr, uint32_t expected, const std::string& name);
+// The shadow set, valid or not, each register read back after its write
+void write_shadow(Harness& harness, const LdcConfig& config);
 // Writes the shadow set and commits it, which must leave the commit pending
 void commit_set(Harness& harness, const LdcConfig& config);
 void enable(Harness& harness);

@@ -82,43 +82,6 @@ bool inside(uint64_t addr, uint64_t base, uint64_t size) {
 }
 
 // REGISTERS
-
-uint32_t read_register(Harness& harness, uint32_t addr) {
-  bool slverr = false;
-  uint32_t value = harness.apb.read(addr, &slverr);
-  harness.check(!slverr, "PSLVERR on a read of " + hex(addr, 3));
-  return value;
-}
-
-void write_register(Harness& harness, uint32_t addr, uint32_t value) {
-  bool slverr = false;
-  harness.apb.write(addr, value, 0xf, &slverr);
-  harness.check(!slverr, "PSLVERR on a write to " + hex(addr, 3));
-}
-
-// The shadow set, valid or not, read back register by register
-void write_shadow(Harness& harness, const LdcConfig& config) {
-  const std::pair<uint32_t, uint32_t> writes[] = {
-      {ATW_LDC_REG_SRC_BASE_LO, uint32_t(config.src_base)},
-      {ATW_LDC_REG_SRC_BASE_HI, uint32_t(config.src_base >> 32)},
-      {ATW_LDC_REG_SRC_PITCH, config.src_pitch},
-      {ATW_LDC_REG_SRC_SIZE, config.src_width | config.src_height << 16},
-      {ATW_LDC_REG_OUT_SIZE, config.out_width | config.out_height << 16},
-      {ATW_LDC_REG_MESH_BASE_LO, uint32_t(config.mesh_base)},
-      {ATW_LDC_REG_MESH_BASE_HI, uint32_t(config.mesh_base >> 32)},
-      {ATW_LDC_REG_MESH_PITCH, config.mesh_pitch},
-      {ATW_LDC_REG_MESH_GRID, config.grid_spacing},
-      {ATW_LDC_REG_ERROR_COLOUR, config.error_colour},
-  };
-  for (const auto& write : writes) {
-    write_register(harness, write.first, write.second);
-    uint32_t readback = read_register(harness, write.first);
-    harness.check(readback == write.second, "register " + hex(write.first, 3) + " reads " +
-                                                 hex(readback) + " after writing " +
-                                                 hex(write.second));
-  }
-}
-
 ApbResult commit(Harness& harness) {
   ApbResult result = harness.apb.access(true, ATW_LDC_REG_COMMIT, ATW_LDC_COMMIT_GO_MASK, 0xf);
   harness.check(!result.slverr, "PSLVERR on COMMIT");

@@ -168,26 +168,7 @@ std::shared_ptr<ReadTrace> trace_reads(Harness& harness) {
   return trace;
 }
 
-// REGISTERS
-
-uint32_t read_register(Harness& harness, uint32_t addr) {
-  bool slverr = false;
-  uint32_t value = harness.apb.read(addr, &slverr);
-  harness.check(!slverr, "PSLVERR on a read of " + hex(addr, 3));
-  return value;
-}
-
-void write_register(Harness& harness, uint32_t addr, uint32_t value, uint32_t strb = 0xf) {
-  bool slverr = false;
-  harness.apb.write(addr, value, strb, &slverr);
-  harness.check(!slverr, "PSLVERR on a write to " + hex(addr, 3));
-}
-
-void expect_register(Harness& harness, uint32_t addr, uint32_t expected, const std::string& name) {
-  uint32_t value = read_register(harness, addr);
-  harness.check(value == expected, name + " reads " + hex(value) + ", expected " + hex(expected));
-}
-
+// ERROR LOGS
 // One error log against the first failing burst of its kind since the given trace mark, or
 // against an empty log when none failed
 void check_log(Harness& harness, const ReadTrace& trace, bool mesh, size_t from) {

@@ -30,25 +30,6 @@ constexpr double kArreadyGap = 0.5;
 constexpr uint64_t kResetCrossingEdges = 4;
 
 // REGISTERS
-
-uint32_t read_register(Harness& harness, uint32_t offset) {
-  bool slverr = false;
-  uint32_t value = harness.apb.read(offset, &slverr);
-  harness.check(!slverr, "PSLVERR on a read of " + hex(offset, 3));
-  return value;
-}
-
-void write_register(Harness& harness, uint32_t offset, uint32_t value) {
-  bool slverr = false;
-  harness.apb.write(offset, value, 0xf, &slverr);
-  harness.check(!slverr, "PSLVERR on a write to " + hex(offset, 3));
-}
-
-void expect_register(Harness& harness, uint32_t offset, uint32_t value, const std::string& name) {
-  uint32_t seen = read_register(harness, offset);
-  harness.check(seen == value, name + " reads " + hex(seen) + ", expected " + hex(value));
-}
-
 struct ShadowRegister {
   uint32_t offset;
   const char* name;
@@ -73,11 +54,6 @@ std::vector<uint32_t> shadow_values(const LdcConfig& config) {
           config.mesh_pitch,
           config.grid_spacing,
           config.error_colour};
-}
-
-void write_shadow(Harness& harness, const LdcConfig& config) {
-  std::vector<uint32_t> values = shadow_values(config);
-  for (size_t i = 0; i < values.size(); ++i) write_register(harness, kShadow[i].offset, values[i]);
 }
 
 void expect_shadow(Harness& harness, const LdcConfig& config, const std::string& when) {
