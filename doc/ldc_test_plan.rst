@@ -45,6 +45,11 @@ two_frames             a set committed during frame 1 with a new source,
                        mesh, spacing and pitch, applied at vsync 2
 late_frame             a frame cut by vsync with split pixels in flight, then
                        a whole frame under the set committed meanwhile
+tiny_sizes             outputs of 1x1, 3x2, 17x1, 1x17, 2x2 and 33x2, a 1x1
+                       and a one-line source, each set committed during the
+                       frame before it
+largest_sizes          a 2048x8 output (129 mesh points a row) and a 24x2048
+                       output (129 mesh rows)
 =====================  ======================================================
 
 Commit and late frames:
