@@ -84,34 +84,36 @@ engine.
 make check      # lint, elab, test, formal, coverage and mutants: the test command CI runs
 make lint       # Verilator -Wall and slang on every parameter set
 make elab       # structural checks: no latch, loop, undriven or multiply driven net
-make test       # unit and top-level tests, prints "N passed, N failed"
+make test       # unit and top-level tests of the engine, then the lens corrector's test list
 make formal     # SymbiYosys proofs of retirement, fill bookkeeping, the queue and the read bound
 make coverage   # line and branch coverage under Verilator (at least 90%) and the RTL cover points
-make mutants    # the 30 deliberate faults of dv/mutants, each against its test
+make mutants    # the deliberate faults of dv/mutants (30 per block), each against its test
 make model      # Murphi models of the cache fill protocol (needs rumur)
 make synth      # synthesis of the default build at the slow corner
 make pnr        # synthesis, then place and route at both corners, with the sign-off table
 make gate-check # equivalence of the netlists, tests and reset from X on the netlist
 make ldc-lint   # lens corrector: Verilator -Wall and slang on ten parameter sets
-make ldc-elab   # lens corrector: structural checks
-make ldc-test   # lens corrector: top-level tests, "N passed, N failed"
+make ldc-elab   # lens corrector: structural checks on the same ten sets
+make ldc-test   # lens corrector: top-level tests alone, "N passed, N failed"
 make ldc-units  # lens corrector: model self-test, SciPy check, cache unit testbench
 make ldc-synth  # lens corrector: synthesis of the default build at the slow corner
 ```
 
-`make check` runs the engine's steps and then `ldc-lint`, `ldc-elab`,
-`ldc-test` and `ldc-units`. `make model` runs the corrector's two Murphi
-models beside the engine's.
+`make check` runs the engine's steps, whose test step also runs the lens
+corrector's test list, and then `ldc-lint`, `ldc-elab` and `ldc-units`.
+`make mutants` judges both blocks' tables. `make model` runs the
+corrector's two Murphi models beside the engine's.
 
 `.ci/run` installs what the tests need, builds the Python environment of the
 case checks (`make python-env`, NumPy and SciPy from dv/scripts/requirements.txt)
-and runs `make check`. On a clean clone with an empty HOME, with the lens
-corrector's steps included, it passed in 48 minutes on an 8-core machine
-(145 minutes of processor time). Before those steps were added it had
-passed in 70 minutes held to two cores. The corrector's steps add about 25
-minutes of processor time, and no two-core run of the whole has been made
-since. `make pnr` and the netlist checks run outside it. The tools behind
-each target and their versions are listed in tools/README.rst.
+and runs `make check`. On a clean clone with an empty HOME, held to two
+cores (`taskset -c 6,7`, so `nproc` gives 2), it took 91 minutes with the
+lens corrector's tests, mutants and proofs included. That run was made a few
+commits before the last, which add five equivalence proofs of a few
+seconds each, and its only failure was four corrector mutants that then had
+neither a proof nor a waiver and now have one or the other. The last commit's run, held to six cores, passed in
+65 minutes. `make pnr` and the netlist checks run outside it. The tools
+behind each target and their versions are listed in tools/README.rst.
 
 ## Measured results
 
@@ -232,19 +234,44 @@ Features:
 - Parameters: AXI data width 64, 128 or 256 bits; 8 to 64 outstanding read
   bursts; 8, 16 or 32 cached source rows per 16-texel column.
 
-Measured on the default build unless the row says otherwise:
+Measured on the default build unless the row says otherwise. The targets
+are checked by the tests named, which fail below their figures:
 
 | figure | result | target | make target |
 |---|---|---|---|
-| top-level tests, every pixel against the C++ model (26 entries, builds w64, w256, r8, r64, c8, c32 included) | 26 passed | all pass | `make ldc-test` |
+| top-level tests, every pixel against the C++ model (77 entries on 10 builds) | 77 passed | all pass | `make ldc-test` |
 | identity mesh, 1920x1080 random source | every pixel equals its source texel | exact | `make ldc-test` (identity_1080) |
 | accuracy against SciPy's map_coordinates, order 1, mode 'constant', target lens profile on a ramp source | at most 1 LSB over 2,073,498 pixels, 102 left out within 1/256 texel of an edge | at most 2 LSB | `make ldc-test` (lens_profile) |
-| source reads for a frame of the target profile | 129,600 line bursts, each line once (8.3 MB, 1.00 times the source) | at most 1.25 times | `make ldc-test` (lens_profile, printed) |
-| first pixel of a 1920-wide frame on the stream after vsync | 794 clk cycles (lens_profile), 969 (identity_1080) | within 4,000 into the FIFO | `make ldc-test` (printed) |
-| 320x180 panel at 222.75 MHz, two frames | no active-video cycle found the stream empty | none | `make ldc-test` (panel_small) |
+| pixels into the output FIFO per clk, target profile at 1920x1080, 160-cycle reads, `display_clk` at 425 MHz, measured on the stream | 0.941 (2,073,600 pixels in 2,204,192 cycles) | at least 0.85 | `make ldc-test` (target_throughput) |
+| source bytes read for a frame of the target profile | 129,600 line bursts, 8,294,400 bytes, 1.00 times the source (AR bursts and SOURCE_BYTES agree) | at most 1.25 times | `make ldc-test` (target_throughput) |
+| first pixel after vsync, measured on the stream | 794 clk cycles | within 4,000 into the FIFO | `make ldc-test` (target_throughput) |
+| 1080p 90 Hz panel timing (222.75 MHz, 2200 x 1125), two frames of the target profile | no active-video cycle found the stream empty | none | `make ldc-test` (target_panel_1080p90) |
+| first mesh read after the vsync that applies a new mesh base or spacing, from the display edge that samples vsync | 14 clk cycles | within 64 | `make ldc-test` (target_mesh_latency) |
 | cache row sweep with fast fills | 0.935 pixel per clock | at least 0.9 | `make ldc-units` (cache unit testbench) |
 | fill-protocol models | ldc_fill 2,712,422 states, ldc_pipe 171,690 states, no error; nine counterexample variants each fail as expected | no error | `make model` |
 | synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 246,602 cells, 74,573 um2 (40,361 um2 in 44 macros), worst slack -18.2 ps in the timing report (one endpoint), met with 19 ps by the layout estimate | no negative slack | `make ldc-synth` |
+| mutants of the corrector's table, 30 rows over its seven units | 24 killed, 5 proved equivalent by miters, 1 waived | every row killed or proved equivalent, at most two waived | `make mutants` |
+
+Throughput of each build on the target profile at 1920x1080, beside the
+bound of the lens corrector specification's budgets that limits it
+(`make ldc-test`, lens_throughput on each parameter set; the default build
+is target_throughput). The 0.85 target is the default build's, and only
+MAX_READ_BURSTS 8 is below it by its own bound.
+
+| build | pixel per clk | limiting bound | bound | source lines read |
+|---|---|---|---|---|
+| default (128-bit data, 32 reads, 16 rows) | 0.941 | fill commits | 0.941 | 1.00 times |
+| AXI_DATA_WIDTH 64 | 0.941 | fill commits | 0.941 | 1.00 times |
+| AXI_DATA_WIDTH 256 | 0.941 | fill commits | 0.941 | 1.00 times |
+| MAX_READ_BURSTS 8 | 0.655 | reads in flight | 0.741 | 1.00 times |
+| MAX_READ_BURSTS 24 | 0.941 | fill commits | 0.941 | 1.00 times |
+| MAX_READ_BURSTS 64 | 0.941 | fill commits | 0.941 | 1.00 times |
+| CACHE_ROWS 8 | 0.873 | cache window | 0.919 | 1.28 times |
+| CACHE_ROWS 32 | 0.941 | fill commits | 0.941 | 1.00 times |
+
+AXI_ADDR_WIDTH 32 and 64 run a 320x180 frame with buffers ending at the top
+of the address space (high_addresses). Every build lints and elaborates
+(`make ldc-lint`, `make ldc-elab`).
 
 Synthesis by unit (`make ldc-synth`):
 
@@ -266,24 +293,33 @@ Known issues of the lens corrector:
   fields. Splitting the horizontal product in two cleared its stage, but the
   same split of the vertical product made the stage worse (-119 ps), so it
   was taken back. The layout estimate meets the clock.
-- Tested only by their units' own benches so far, not at the top level:
-  abort, soft reset, each reset alone in traffic, line and mesh read errors,
-  the commit in the vsync cycle, a second commit before vsync and a rejected
-  set, stream back-pressure across vsync, and `display_clk` slower than
-  `clk` beyond panel_small.
-- The throughput, 1080p panel, bytes-read and first-pixel targets are
-  printed by the tests but not yet checked against their figures, and the
-  mesh latency after a committed change is not measured.
-- MAX_READ_BURSTS 24 and AXI_ADDR_WIDTH 32 and 64 are linted but not
-  simulated, and no build's throughput is reported yet.
-- The corrector has no mutants, coverage run, formal proof or layout yet.
-- With every bound checker, the 1920x1080 tests take about 300 s each in the
-  simulator against about 15 s without them. The register, cache and
-  top-level checkers still use sampled-value functions, which the simulator
-  runs slowly.
+- At CACHE_ROWS 32 (`make ldc-synth LDC_CACHE_ROWS=32`) the timing report's
+  worst slack is -237.8 ps, on the fan-out of the data side's commit register
+  to the bank selects of 48 cache macros, and the layout estimate meets the
+  clock by 27 ps. The summary's macro check compares with the default
+  build's table, so it reports 50 fakeram_256x128 against 26, where the
+  specification gives 48 for the cache data and 2 for the mesh ring at that
+  size. The largest flop array there is 3,840 bits.
+- CACHE_ROWS 8 reads 1.28 times the source frame on the target profile and
+  runs at 0.873 pixel per clk. MAX_READ_BURSTS 8 runs at 0.655 pixel per clk.
+  Both are below the default build's targets, MAX_READ_BURSTS 8 by its own
+  bound.
+- A reset asserted alone must last at least four cycles of the other clock,
+  as the specification says. A one-cycle `rst_n` pulse in a probe left a
+  stale pixel on the stream, so that case is not in the test list.
+- The throughput bounds that lens_throughput prints take the
+  specification's estimate of 170 cycles for which a fill entry is held, so
+  the 0.655 of MAX_READ_BURSTS 8 is compared with an estimate, not checked
+  against a bound.
+- The corrector has no coverage run, formal proof or layout yet.
 - Pixels whose channels split and evict each other's lines (R eight rows
   above G and B eight below, 16 rows apart, so in one directory slot at 16
   cached rows) run at about 28 clk cycles per pixel (split_offsets).
+- Mutant l28 (the reset value of the display side's discard flag) is waived,
+  not proved: its equivalence rests on no pixel of a frame cut by a reset
+  reaching the output FIFO, a property of the whole block that no miter
+  states. Five other equivalent rows are proved, two of them under an
+  assumption on a neighbouring unit and one under the AXI rule for RID.
 
 ## Layout of the repository
 
