@@ -111,7 +111,8 @@ cores (`taskset -c 6,7`, so `nproc` gives 2), it took 91 minutes with the
 lens corrector's tests, mutants and proofs included. That run was made a few
 commits before the last, which add five equivalence proofs of a few
 seconds each, and its only failure was four corrector mutants that then had
-neither a proof nor a waiver and now have one or the other. The last commit's run, held to six cores, passed in
+neither a proof nor a waiver and now have one or the other. The same run
+of the final code, held to the other six cores at the same time, passed in
 65 minutes. `make pnr` and the netlist checks run outside it. The tools
 behind each target and their versions are listed in tools/README.rst.
 
