@@ -6,6 +6,8 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD = $(BUILD)/formal
 FORMAL_PROOFS ?= wr_retire:prove wr_retire:cover tcache:bmc tcache:cover \
 	tcache_queue:prove tcache_queue:cover fetch:prove fetch:cover
+# The lens corrector's proofs add their tasks and limits from make includes of their own.
+-include $(sort $(wildcard dv/formal/ldc_*.mk))
 FORMAL_TIMEOUT ?= 240
 # The retirement proof is a single induction step over the whole harness, which one solver call
 # takes several minutes to close.
@@ -44,3 +46,8 @@ formal:
 	  fi; \
 	done; \
 	exit $$status
+
+# The lens corrector's proofs alone
+.PHONY: ldc-formal
+ldc-formal:
+	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(LDC_FORMAL_PROOFS)"
