@@ -217,9 +217,23 @@ The source coordinates of the three channels, signed with 8 fraction bits
 
 The hardware keeps three mesh rows in a ring: the two that bound the current
 output line and the next, which is fetched while the current cell row is
-scanned. For each output line it forms one vertical interpolation per mesh
-column, and along the line one accumulator per field, so the six fields
-cost six adds per pixel. The result equals the formula above exactly.
+scanned. For each output line it reads every mesh column ``i`` once and
+forms, for each field, the column value
+
+.. code-block:: text
+
+   C(i) = (S - fy) F(i, j) + fy F(i, j + 1) + S / 2
+
+ahead of the pixels that use it. A cell carries the column values ``C0`` and
+``C1`` of its left and right columns, and each pixel then takes only the
+horizontal step
+
+.. code-block:: text
+
+   S C0 + fx (C1 - C0) = num + 2^(2s-1)
+
+which is shifted right by ``2s``. The result therefore equals the formula
+above exactly.
 
 Mesh poison
 ~~~~~~~~~~~

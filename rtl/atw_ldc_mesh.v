@@ -17,8 +17,8 @@ module atw_ldc_mesh #(
     // Scan
     input                         scan_valid,
     output                        scan_ready,
-    // Only the position within the cell is taken from the scan, because the
-    // cells themselves arrive in raster order from the row walker.
+    // Only x within the cell is taken from the scan. The cells arrive in raster
+    // order from the row walker, with fy already applied to their columns.
     /* verilator lint_off UNUSEDSIGNAL */
     input  [`ATW_LDC_COORD_W-1:0] scan_x,
     input  [`ATW_LDC_COORD_W-1:0] scan_y,
@@ -56,10 +56,12 @@ module atw_ldc_mesh #(
   localparam integer GPOS_W = `ATW_LDC_GPOS_W;
   localparam integer OFFSET_W = `ATW_LDC_OFFSET_W;
   localparam integer POS_W = `ATW_LDC_POS_W;
-  localparam integer PACKED_W = 2 * GPOS_W + 4 * OFFSET_W;
-  localparam integer CELL_W = 4 * PACKED_W;
+  localparam integer GPOS_COLUMN_W = GPOS_W + 7;
+  localparam integer OFFSET_COLUMN_W = OFFSET_W + 7;
+  localparam integer COLUMN_SET_W = 2 * GPOS_COLUMN_W + 4 * OFFSET_COLUMN_W;
+  localparam integer CELL_W = 2 * COLUMN_SET_W;
   localparam integer COORD3_W = `ATW_LDC_CHANNELS * POS_W;
-  localparam integer LERP_STAGES = 10;
+  localparam integer LERP_STAGES = 7;
   localparam integer OUT_DEPTH = 16;  // covers the pipeline, so it never stalls
   localparam integer CREDIT_W = 5;
   localparam integer OUT_ENTRY_W = 2 * COORD3_W + 4;
@@ -67,13 +69,13 @@ module atw_ldc_mesh #(
   localparam [31:0] OUT_DEPTH_VALUE = OUT_DEPTH;
   localparam [CREDIT_W-1:0] CREDIT_FULL = OUT_DEPTH_VALUE[CREDIT_W-1:0];
 
-  // Packed point layout
-  localparam integer PACKED_GX = 0;
-  localparam integer PACKED_GY = GPOS_W;
-  localparam integer PACKED_RX = 2 * GPOS_W;
-  localparam integer PACKED_RY = 2 * GPOS_W + OFFSET_W;
-  localparam integer PACKED_BX = 2 * GPOS_W + 2 * OFFSET_W;
-  localparam integer PACKED_BY = 2 * GPOS_W + 3 * OFFSET_W;
+  // Column value layout
+  localparam integer COLUMN_GX = 0;
+  localparam integer COLUMN_GY = GPOS_COLUMN_W;
+  localparam integer COLUMN_RX = 2 * GPOS_COLUMN_W;
+  localparam integer COLUMN_RY = 2 * GPOS_COLUMN_W + OFFSET_COLUMN_W;
+  localparam integer COLUMN_BX = 2 * GPOS_COLUMN_W + 2 * OFFSET_COLUMN_W;
+  localparam integer COLUMN_BY = 2 * GPOS_COLUMN_W + 3 * OFFSET_COLUMN_W;
 
   // ROWS AND CELLS
   wire              cell_valid;
@@ -108,7 +110,7 @@ module atw_ldc_mesh #(
   );
 
   // SCAN INTAKE
-  // A pixel that enters a cell takes that cell's corners from the cell FIFO,
+  // A pixel that enters a cell takes that cell's columns from the cell FIFO,
   // so it waits for them. Credits count pixels in the pipeline and the output
   // FIFO, so that a pixel is taken only when its output entry is free.
   reg running_reg;
@@ -171,10 +173,9 @@ module atw_ldc_mesh #(
   // PIXEL STAGE
   reg              pixel_valid_reg;
   reg [       5:0] pixel_fx_reg;
-  reg [       5:0] pixel_fy_reg;
   reg [       3:0] pixel_flags_reg;  // poison, eof, eol, sof
-  reg [CELL_W-1:0] corners_reg;
-  reg              corners_poison_reg;
+  reg [CELL_W-1:0] columns_reg;
+  reg              columns_poison_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -186,33 +187,30 @@ module atw_ldc_mesh #(
 
   always @(posedge clk) begin
     if (cell_pop) begin
-      corners_reg        <= cell_data;
-      corners_poison_reg <= cell_poison;
+      columns_reg        <= cell_data;
+      columns_poison_reg <= cell_poison;
     end
     if (take) begin
       pixel_fx_reg <= scan_x[5:0] & cell_mask_reg;
-      pixel_fy_reg <= scan_y[5:0] & cell_mask_reg;
     end
   end
 
-  // The poison of a new cell is read from the FIFO, not from corners_reg,
+  // The poison of a new cell is read from the FIFO, not from columns_reg,
   // which loads in the same edge.
   always @(posedge clk) begin
     if (take) begin
       pixel_flags_reg <= {
-        cell_entry_reg ? cell_poison : corners_poison_reg, scan_eof, scan_eol, scan_sof
+        cell_entry_reg ? cell_poison : columns_poison_reg, scan_eof, scan_eol, scan_sof
       };
     end
   end
 
   // FIELD INTERPOLATION
-  wire [PACKED_W-1:0] point00 = corners_reg[0*PACKED_W+:PACKED_W];
-  wire [PACKED_W-1:0] point01 = corners_reg[1*PACKED_W+:PACKED_W];
-  wire [PACKED_W-1:0] point10 = corners_reg[2*PACKED_W+:PACKED_W];
-  wire [PACKED_W-1:0] point11 = corners_reg[3*PACKED_W+:PACKED_W];
+  wire [COLUMN_SET_W-1:0] left = columns_reg[0+:COLUMN_SET_W];
+  wire [COLUMN_SET_W-1:0] right = columns_reg[COLUMN_SET_W+:COLUMN_SET_W];
 
-  wire [  GPOS_W-1:0] gx;
-  wire [  GPOS_W-1:0] gy;
+  wire [GPOS_W-1:0] gx;
+  wire [GPOS_W-1:0] gy;
   wire [OFFSET_W-1:0] rx;
   wire [OFFSET_W-1:0] ry;
   wire [OFFSET_W-1:0] bx;
@@ -224,11 +222,8 @@ module atw_ldc_mesh #(
       .clk      (clk),
       .grid_log2(grid_log2_reg),
       .fx       (pixel_fx_reg),
-      .fy       (pixel_fy_reg),
-      .f00      (point00[PACKED_GX+:GPOS_W]),
-      .f10      (point10[PACKED_GX+:GPOS_W]),
-      .f01      (point01[PACKED_GX+:GPOS_W]),
-      .f11      (point11[PACKED_GX+:GPOS_W]),
+      .column0  (left[COLUMN_GX+:GPOS_COLUMN_W]),
+      .column1  (right[COLUMN_GX+:GPOS_COLUMN_W]),
       .value    (gx)
   );
 
@@ -238,11 +233,8 @@ module atw_ldc_mesh #(
       .clk      (clk),
       .grid_log2(grid_log2_reg),
       .fx       (pixel_fx_reg),
-      .fy       (pixel_fy_reg),
-      .f00      (point00[PACKED_GY+:GPOS_W]),
-      .f10      (point10[PACKED_GY+:GPOS_W]),
-      .f01      (point01[PACKED_GY+:GPOS_W]),
-      .f11      (point11[PACKED_GY+:GPOS_W]),
+      .column0  (left[COLUMN_GY+:GPOS_COLUMN_W]),
+      .column1  (right[COLUMN_GY+:GPOS_COLUMN_W]),
       .value    (gy)
   );
 
@@ -252,11 +244,8 @@ module atw_ldc_mesh #(
       .clk      (clk),
       .grid_log2(grid_log2_reg),
       .fx       (pixel_fx_reg),
-      .fy       (pixel_fy_reg),
-      .f00      (point00[PACKED_RX+:OFFSET_W]),
-      .f10      (point10[PACKED_RX+:OFFSET_W]),
-      .f01      (point01[PACKED_RX+:OFFSET_W]),
-      .f11      (point11[PACKED_RX+:OFFSET_W]),
+      .column0  (left[COLUMN_RX+:OFFSET_COLUMN_W]),
+      .column1  (right[COLUMN_RX+:OFFSET_COLUMN_W]),
       .value    (rx)
   );
 
@@ -266,11 +255,8 @@ module atw_ldc_mesh #(
       .clk      (clk),
       .grid_log2(grid_log2_reg),
       .fx       (pixel_fx_reg),
-      .fy       (pixel_fy_reg),
-      .f00      (point00[PACKED_RY+:OFFSET_W]),
-      .f10      (point10[PACKED_RY+:OFFSET_W]),
-      .f01      (point01[PACKED_RY+:OFFSET_W]),
-      .f11      (point11[PACKED_RY+:OFFSET_W]),
+      .column0  (left[COLUMN_RY+:OFFSET_COLUMN_W]),
+      .column1  (right[COLUMN_RY+:OFFSET_COLUMN_W]),
       .value    (ry)
   );
 
@@ -280,11 +266,8 @@ module atw_ldc_mesh #(
       .clk      (clk),
       .grid_log2(grid_log2_reg),
       .fx       (pixel_fx_reg),
-      .fy       (pixel_fy_reg),
-      .f00      (point00[PACKED_BX+:OFFSET_W]),
-      .f10      (point10[PACKED_BX+:OFFSET_W]),
-      .f01      (point01[PACKED_BX+:OFFSET_W]),
-      .f11      (point11[PACKED_BX+:OFFSET_W]),
+      .column0  (left[COLUMN_BX+:OFFSET_COLUMN_W]),
+      .column1  (right[COLUMN_BX+:OFFSET_COLUMN_W]),
       .value    (bx)
   );
 
@@ -294,11 +277,8 @@ module atw_ldc_mesh #(
       .clk      (clk),
       .grid_log2(grid_log2_reg),
       .fx       (pixel_fx_reg),
-      .fy       (pixel_fy_reg),
-      .f00      (point00[PACKED_BY+:OFFSET_W]),
-      .f10      (point10[PACKED_BY+:OFFSET_W]),
-      .f01      (point01[PACKED_BY+:OFFSET_W]),
-      .f11      (point11[PACKED_BY+:OFFSET_W]),
+      .column0  (left[COLUMN_BY+:OFFSET_COLUMN_W]),
+      .column1  (right[COLUMN_BY+:OFFSET_COLUMN_W]),
       .value    (by)
   );
 

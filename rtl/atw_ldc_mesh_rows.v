@@ -1,4 +1,4 @@
-// Mesh row reads, the three-row ring and the stream of cell corners in raster order.
+// Mesh row reads, the three-row ring and the column values of every cell in raster order.
 `include "atw_ldc_defines.vh"
 
 module atw_ldc_mesh_rows #(
@@ -27,11 +27,11 @@ module atw_ldc_mesh_rows #(
     input                              mesh_data_error,
     input                              mesh_data_last,
 
-    // Cell corners
-    output                                                 m_cell_valid,
-    input                                                  m_cell_ready,
-    output [4*(2*`ATW_LDC_GPOS_W+4*`ATW_LDC_OFFSET_W)-1:0] m_cell_data,
-    output                                                 m_cell_poison,
+    // Cells, each the left and right column values of the six fields
+    output                                                     m_cell_valid,
+    input                                                      m_cell_ready,
+    output [4*(`ATW_LDC_GPOS_W+7)+8*(`ATW_LDC_OFFSET_W+7)-1:0] m_cell_data,
+    output                                                     m_cell_poison,
 
     output rows_idle
 );
@@ -39,7 +39,7 @@ module atw_ldc_mesh_rows #(
   localparam integer GPOS_W = `ATW_LDC_GPOS_W;
   localparam integer OFFSET_W = `ATW_LDC_OFFSET_W;
   localparam integer PACKED_W = 2 * GPOS_W + 4 * OFFSET_W;  // point fields without reserved bits
-  localparam integer CELL_W = 4 * PACKED_W;
+  localparam integer CELL_W = 4 * (GPOS_W + 7) + 8 * (OFFSET_W + 7);  // two column values
   localparam integer ROW_W = `ATW_LDC_MESH_ROW_W;
   localparam integer BURST_W = `ATW_LDC_MESH_BURST_W;
   localparam integer COORD_W = `ATW_LDC_COORD_W;
@@ -540,6 +540,9 @@ module atw_ldc_mesh_rows #(
   reg [1:0] tag_lower_reg;
   reg [1:0] tag_closes_reg;
   reg [1:0] tag_poison_reg;
+  reg [11:0] tag_fy_reg;  // fy of the output line, 6 bits a read
+
+  wire [5:0] read_fy = walk_line_reg[5:0] & cell_mask_reg;
 
   // Written as a compare per flag, so a flag past the last burst reads 0.
   reg     read_poison;
@@ -566,28 +569,166 @@ module atw_ldc_mesh_rows #(
     tag_lower_reg  <= {tag_lower_reg[0], walk_lower_reg};
     tag_closes_reg <= {tag_closes_reg[0], column_closes_cell};
     tag_poison_reg <= {tag_poison_reg[0], read_poison};
+    tag_fy_reg     <= {tag_fy_reg[5:0], read_fy};
   end
 
-  // CELL ASSEMBLY
-  reg  [  PACKED_W-1:0] upper_point_reg;
-  reg                   upper_poison_reg;
-  reg  [2*PACKED_W-1:0] right_column_reg;
-  reg                   right_poison_reg;
+  // COLUMN POINTS
+  reg  [PACKED_W-1:0] upper_point_reg;
+  reg                 upper_poison_reg;
 
-  wire                  read_arrives = tag_valid_reg[1];
-  wire [2*PACKED_W-1:0] new_column = {ring_read_data[PACKED_W-1:0], upper_point_reg};
-  wire                  new_column_poison = upper_poison_reg || tag_poison_reg[1];
-  wire                  cell_push = read_arrives && tag_lower_reg[1] && tag_closes_reg[1];
+  wire                read_arrives = tag_valid_reg[1];
+  wire                column_arrives = read_arrives && tag_lower_reg[1];
+  wire [PACKED_W-1:0] lower_point = ring_read_data[PACKED_W-1:0];
+  wire                column_poison = upper_poison_reg || tag_poison_reg[1];
 
   always @(posedge clk) begin
-    if (read_arrives) begin
-      if (tag_lower_reg[1]) begin
-        right_column_reg <= new_column;
-        right_poison_reg <= new_column_poison;
-      end else begin
-        upper_point_reg  <= ring_read_data[PACKED_W-1:0];
-        upper_poison_reg <= tag_poison_reg[1];
+    if (read_arrives && !tag_lower_reg[1]) begin
+      upper_point_reg  <= ring_read_data[PACKED_W-1:0];
+      upper_poison_reg <= tag_poison_reg[1];
+    end
+  end
+
+  // COLUMN VALUES
+  // (S - fy) F0 + fy F1 + S / 2 for each field of the column, F0 being the
+  // upper point and F1 the lower. A column is read once per output line, so
+  // the product runs at most once every two clocks and never per pixel.
+  localparam integer FIELDS = 6;
+  localparam integer GPOS_COLUMN_W = GPOS_W + 7;
+  localparam integer OFFSET_COLUMN_W = OFFSET_W + 7;
+  localparam integer COLUMN_SET_W = 2 * GPOS_COLUMN_W + 4 * OFFSET_COLUMN_W;
+
+  reg                     column_valid_1_reg;
+  reg                     column_closes_1_reg;
+  reg                     column_poison_1_reg;
+  reg                     column_valid_2_reg;
+  reg                     column_closes_2_reg;
+  reg                     column_poison_2_reg;
+  reg                     column_valid_3_reg;
+  reg                     column_closes_3_reg;
+  reg                     column_poison_3_reg;
+  reg  [             2:0] grid_log2_reg;
+  wire [COLUMN_SET_W-1:0] column_value;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      column_valid_1_reg <= 1'b0;
+      column_valid_2_reg <= 1'b0;
+      column_valid_3_reg <= 1'b0;
+    end else begin
+      column_valid_1_reg <= column_arrives;
+      column_valid_2_reg <= column_valid_1_reg;
+      column_valid_3_reg <= column_valid_2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grid_log2_reg <= 3'd4;
+    end else begin
+      grid_log2_reg <= cfg_grid_log2;
+    end
+  end
+
+  always @(posedge clk) begin
+    column_closes_1_reg <= tag_closes_reg[1];
+    column_poison_1_reg <= column_poison;
+    column_closes_2_reg <= column_closes_1_reg;
+    column_poison_2_reg <= column_poison_1_reg;
+    column_closes_3_reg <= column_closes_2_reg;
+    column_poison_3_reg <= column_poison_2_reg;
+  end
+
+  genvar field;
+
+  generate
+    for (field = 0; field < FIELDS; field = field + 1) begin : gen_field
+      localparam integer FIELD_W = (field < 2) ? GPOS_W : OFFSET_W;
+      localparam integer POINT_LSB = (field < 2) ? field * GPOS_W :
+          2 * GPOS_W + (field - 2) * OFFSET_W;
+      localparam integer COLUMN_W = FIELD_W + 7;
+      localparam integer COLUMN_LSB = (field < 2) ? field * GPOS_COLUMN_W :
+          2 * GPOS_COLUMN_W + (field - 2) * OFFSET_COLUMN_W;
+
+      wire [ FIELD_W-1:0] upper = upper_point_reg[POINT_LSB+:FIELD_W];
+      wire [ FIELD_W-1:0] lower = lower_point[POINT_LSB+:FIELD_W];
+
+      // S / 2 is added here and becomes the S^2 / 2 of the final rounding.
+      reg  [COLUMN_W-1:0] upper_scaled;
+
+      always @(*) begin
+        case (grid_log2_reg)
+          3'd5: upper_scaled = {{2{upper[FIELD_W-1]}}, upper, 5'b10000};
+          3'd6: upper_scaled = {upper[FIELD_W-1], upper, 6'b100000};
+          default: upper_scaled = {{3{upper[FIELD_W-1]}}, upper, 4'b1000};
+        endcase
       end
+
+      // Stage 1: difference and scaled upper point
+      // Each field keeps its own copy of fy. Synthesis would otherwise merge
+      // the six into one register whose fan-out slows every product.
+      (* keep *)
+      reg [5:0] fy_1_reg;
+      reg [COLUMN_W-1:0] base_1_reg;
+      reg [FIELD_W:0] difference_1_reg;
+
+      always @(posedge clk) begin
+        fy_1_reg         <= tag_fy_reg[11:6];
+        base_1_reg       <= upper_scaled;
+        difference_1_reg <= {lower[FIELD_W-1], lower} - {upper[FIELD_W-1], upper};
+      end
+
+      // Stage 2: products of the two halves of the difference
+      // Each product keeps its carry chain short. A single fy times
+      // difference product, whole or split along fy, missed the clock.
+      localparam integer LOW_W = (FIELD_W + 1) / 2;
+      localparam integer HIGH_W = FIELD_W + 1 - LOW_W;
+      localparam integer LOW_PRODUCT_W = LOW_W + 6;
+      localparam integer HIGH_PRODUCT_W = HIGH_W + 6;  // also the step above LOW_W
+
+      reg [COLUMN_W-1:0] base_2_reg;
+      reg [LOW_PRODUCT_W-1:0] low_product_2_reg;
+      reg [HIGH_PRODUCT_W-1:0] high_product_2_reg;
+
+      wire [LOW_W-1:0] difference_low = difference_1_reg[LOW_W-1:0];
+      wire signed [HIGH_W-1:0] difference_high = difference_1_reg[FIELD_W:LOW_W];
+      wire signed [6:0] fy_signed = {1'b0, fy_1_reg};
+      wire [LOW_PRODUCT_W-1:0] low_product = fy_1_reg * difference_low;
+      wire signed [HIGH_PRODUCT_W-1:0] high_product = fy_signed * difference_high;
+
+      always @(posedge clk) begin
+        base_2_reg         <= base_1_reg;
+        low_product_2_reg  <= low_product;
+        high_product_2_reg <= high_product;
+      end
+
+      // Stage 3: vertical step
+      // The high part is kept modulo 2^HIGH_PRODUCT_W, and the step fits.
+      reg [COLUMN_W-1:0] base_3_reg;
+      reg [COLUMN_W-1:0] step_3_reg;
+
+      wire [HIGH_PRODUCT_W-1:0] step_high = high_product_2_reg
+          + {{(HIGH_PRODUCT_W - 6) {1'b0}}, low_product_2_reg[LOW_PRODUCT_W-1:LOW_W]};
+
+      always @(posedge clk) begin
+        base_3_reg <= base_2_reg;
+        step_3_reg <= {step_high, low_product_2_reg[LOW_W-1:0]};
+      end
+
+      assign column_value[COLUMN_LSB+:COLUMN_W] = base_3_reg + step_3_reg;
+    end
+  endgenerate
+
+  // CELLS
+  // Every column after the first of a line closes a cell with the one before.
+  reg  [COLUMN_SET_W-1:0] left_column_reg;
+  reg                     left_poison_reg;
+
+  wire                    cell_push = column_valid_3_reg && column_closes_3_reg;
+
+  always @(posedge clk) begin
+    if (column_valid_3_reg) begin
+      left_column_reg <= column_value;
+      left_poison_reg <= column_poison_3_reg;
     end
   end
 
@@ -610,7 +751,7 @@ module atw_ldc_mesh_rows #(
       .rst_n  (cell_fifo_rst_n),
       .s_valid(cell_push),
       .s_ready(cell_fifo_ready),
-      .s_data ({right_poison_reg || new_column_poison, new_column, right_column_reg}),
+      .s_data ({left_poison_reg || column_poison_3_reg, column_value, left_column_reg}),
       .m_valid(m_cell_valid),
       .m_ready(m_cell_ready),
       .m_data (cell_fifo_data),
@@ -623,7 +764,8 @@ module atw_ldc_mesh_rows #(
   // IDLE
   assign rows_idle = !req_valid_reg && (outstanding_reg == {OUTSTANDING_W{1'b0}})
       && (stage_count_reg == {(STAGE_POINTER_W + 1) {1'b0}}) && !walk_active_reg
-      && (tag_valid_reg == 2'b00) && !m_cell_valid
+      && (tag_valid_reg == 2'b00) && !column_valid_1_reg && !column_valid_2_reg
+      && !column_valid_3_reg && !m_cell_valid
       && (cell_reserved_reg == {CELL_LEVEL_W{1'b0}});
 
 endmodule

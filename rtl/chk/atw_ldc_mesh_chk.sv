@@ -1,4 +1,4 @@
-// Bound checker for atw_ldc_mesh handshakes, mesh reads, buffers and output order.
+// Bound checker for atw_ldc_mesh handshakes, mesh reads, buffers, cell order and output order.
 module atw_ldc_mesh_chk #(
     parameter int AXI_DATA_WIDTH = 128
 ) (
@@ -45,7 +45,22 @@ module atw_ldc_mesh_chk #(
     input logic       cell_push,
     input logic       cell_fifo_ready,
     input logic       ring_write,
-    input logic       walk_read
+    input logic       walk_read,
+
+    input logic       column_valid_1,
+    input logic       column_closes_1,
+    input logic       column_valid_2,
+    input logic       column_closes_2,
+    input logic       column_valid_3,
+    input logic       column_closes_3,
+    input logic [5:0] fy_gx,
+    input logic [5:0] fy_gy,
+    input logic [5:0] fy_rx,
+    input logic [5:0] fy_ry,
+    input logic [5:0] fy_bx,
+    input logic [5:0] fy_by,
+    input logic [2:0] cell_reserved,
+    input logic [2:0] cell_fifo_level
 );
 
   localparam int BEATS = 512 / AXI_DATA_WIDTH;
@@ -59,8 +74,11 @@ module atw_ldc_mesh_chk #(
   int points_y;
   int bursts_per_row;
 
+  int spacing_log2;
+
   always_comb begin
-    spacing = 1 << ((cfg_grid_log2 == 3'd5 || cfg_grid_log2 == 3'd6) ? int'(cfg_grid_log2) : 4);
+    spacing_log2 = (cfg_grid_log2 == 3'd5 || cfg_grid_log2 == 3'd6) ? int'(cfg_grid_log2) : 4;
+    spacing = 1 << spacing_log2;
     points_x = (int'(cfg_out_width) + spacing - 1) / spacing + 1;
     points_y = (int'(cfg_out_height) + spacing - 1) / spacing + 1;
     bursts_per_row = (points_x + 3) / 4;
@@ -125,6 +143,60 @@ module atw_ldc_mesh_chk #(
       end
     end
   end
+
+  // COLUMN AND CELL ORDER
+  // Columns enter the vertical stage as the walker reads them, every column of
+  // every output line, and pixels take the cells in the same order.
+  int column_index;
+  int column_line;
+  int cell_index;
+  int cell_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_start || flush) begin
+      column_index <= 0;
+      column_line  <= 0;
+      cell_index   <= 0;
+      cell_line    <= 0;
+    end else begin
+      if (column_valid_1) begin
+        if (column_index == points_x - 1) begin
+          column_index <= 0;
+          column_line  <= column_line + 1;
+        end else begin
+          column_index <= column_index + 1;
+        end
+      end
+      if (cell_pop) begin
+        if (cell_index == points_x - 2) begin
+          cell_index <= 0;
+          cell_line  <= cell_line + 1;
+        end else begin
+          cell_index <= cell_index + 1;
+        end
+      end
+    end
+  end
+
+  // Every field holds its own copy of fy, and each must be the line's.
+  logic [35:0] fy_copies;
+  logic fy_copies_match;
+
+  assign fy_copies = {fy_by, fy_bx, fy_ry, fy_rx, fy_gy, fy_gx};
+
+  always_comb begin
+    fy_copies_match = 1'b1;
+    for (int field = 0; field < 6; field++) begin
+      if (int'(fy_copies[6*field+:6]) != column_line % spacing) begin
+        fy_copies_match = 1'b0;
+      end
+    end
+  end
+
+  int columns_closing;
+
+  assign columns_closing = int'(column_valid_1 && column_closes_1)
+      + int'(column_valid_2 && column_closes_2) + int'(column_valid_3 && column_closes_3);
 
   // PREVIOUS CYCLE
   // Copies of the last sample
@@ -242,6 +314,49 @@ module atw_ldc_mesh_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) cell_push |-> cell_fifo_ready)
   else $error("atw_ldc_mesh: cell pushed into a full FIFO");
 
+  a_column_order :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) column_valid_1 |->
+      column_closes_1 == (column_index != 0) && column_line < int'(cfg_out_height))
+  else
+    $error(
+        "atw_ldc_mesh: column %0d of line %0d closes %0b",
+        column_index,
+        column_line,
+        column_closes_1
+    );
+
+  a_column_fy :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) column_valid_1 |-> fy_copies_match)
+  else $error("atw_ldc_mesh: fy copies %h at line %0d", fy_copies, column_line);
+
+  a_column_stage_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      int'(cell_fifo_level) + columns_closing <= int'(cell_reserved))
+  else
+    $error(
+        "atw_ldc_mesh: %0d cells queued and %0d in the column stage, %0d reserved",
+        cell_fifo_level,
+        columns_closing,
+        cell_reserved
+    );
+
+  a_column_stage_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=>
+      !column_valid_1 && !column_valid_2 && !column_valid_3)
+  else $error("atw_ldc_mesh: column stage holds a column after flush");
+
+  a_cell_matches_pixel :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) cell_pop |->
+      int'(scan_y) == cell_line && (int'(scan_x) >> spacing_log2) == cell_index)
+  else
+    $error(
+        "atw_ldc_mesh: pixel (%0d, %0d) took cell %0d of line %0d",
+        scan_x,
+        scan_y,
+        cell_index,
+        cell_line
+    );
+
   a_cell_pop_has_cell :
   assert property (@(posedge clk) disable iff (!rst_n) cell_pop |-> cell_valid)
   else $error("atw_ldc_mesh: pixel entered a cell before its corners");
@@ -323,5 +438,19 @@ bind atw_ldc_mesh atw_ldc_mesh_chk #(
     .cell_push      (u_rows.cell_push),
     .cell_fifo_ready(u_rows.cell_fifo_ready),
     .ring_write     (u_rows.ring_write),
-    .walk_read      (u_rows.walk_read)
+    .walk_read      (u_rows.walk_read),
+    .column_valid_1 (u_rows.column_valid_1_reg),
+    .column_closes_1(u_rows.column_closes_1_reg),
+    .column_valid_2 (u_rows.column_valid_2_reg),
+    .column_closes_2(u_rows.column_closes_2_reg),
+    .column_valid_3 (u_rows.column_valid_3_reg),
+    .column_closes_3(u_rows.column_closes_3_reg),
+    .fy_gx          (u_rows.gen_field[0].fy_1_reg),
+    .fy_gy          (u_rows.gen_field[1].fy_1_reg),
+    .fy_rx          (u_rows.gen_field[2].fy_1_reg),
+    .fy_ry          (u_rows.gen_field[3].fy_1_reg),
+    .fy_bx          (u_rows.gen_field[4].fy_1_reg),
+    .fy_by          (u_rows.gen_field[5].fy_1_reg),
+    .cell_reserved  (u_rows.cell_reserved_reg),
+    .cell_fifo_level(u_rows.cell_fifo_level)
 );
