@@ -38,10 +38,13 @@ signal              dir  width  meaning
 ==================  ===  =====  ===========================================
 clk                 in   1      clock of everything but the output side
 rst_n               in   1      synchronous reset of the clk side, active
-                                low
+                                low, of any length, which also resets the
+                                display side
 display_clk         in   1      panel pixel clock, up to 250 MHz
 display_rst_n       in   1      synchronous reset of the display side, in
-                                display_clk, active low
+                                display_clk, active low, of any length,
+                                which also resets the clk side's ends of
+                                the crossings and cuts a frame in flight
 display_vsync       in   1      one-cycle pulse at frame start, in
                                 display_clk
 irq                 out  1      interrupt, level, active high, in clk
@@ -80,13 +83,13 @@ channels.
 - ``ARID`` is the fill-buffer entry (0 to ``MAX_READ_BURSTS - 1``) for
   source lines and ``MAX_READ_BURSTS`` for mesh bursts. At most
   ``MAX_READ_BURSTS`` reads of both kinds are outstanding.
-- ``RDATA`` may interleave across IDs. ``RREADY`` is registered. It is low
-  in reset and in the first cycle after ``rst_n`` or a soft reset ends, when
-  no read can be outstanding, and high otherwise.
+- ``RDATA`` may interleave across IDs. ``RREADY`` is low at every clock
+  edge with ``rst_n`` low and in the first cycle after ``rst_n`` or a soft
+  reset ends, when no read can be outstanding, and high otherwise.
 - ``ARCACHE = 0011`` and ``ARPROT = 000``.
 - ``RRESP`` SLVERR (10) or DECERR (11) is an error. EXOKAY is treated as
   OKAY.
-- ``ARVALID`` is low while ``rst_n`` is low, and a reset must not be
+- ``ARVALID`` is low at every clock edge with ``rst_n`` low, and a reset must not be
   asserted while a burst is outstanding unless the memory is reset with it.
 
 Video stream
@@ -106,8 +109,9 @@ One pixel is carried per beat, in raster order. A complete frame is
 ``OUT_SIZE.HEIGHT`` lines of ``OUT_SIZE.WIDTH`` pixels, the first with
 ``TUSER``. A frame that was cut short ends early, and the next frame begins
 with ``TUSER``. The consumer resynchronizes on ``TUSER``. ``TVALID`` is low
-while the display side is in reset, and once raised it stays high with its
-payload until ``TREADY``.
+while the display side is in reset, which the lens corrector specification
+times for each reset under Clocks and resets, and once raised it stays high
+with its payload until ``TREADY``.
 
 Registers
 ---------

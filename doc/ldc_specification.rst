@@ -29,28 +29,95 @@ through a toggle crossing, and pixels leave through an asynchronous FIFO of
 64 entries with Gray-coded pointers. Every synchronizer is an ``atw_sync``
 chain of two flops.
 
-``rst_n`` and ``display_rst_n`` are synchronous and active low, and either
-can be asserted alone in traffic. Each is synchronized into the other
-domain. Both ends of the output FIFO and of the vsync crossing are held in
-reset while either reset is asserted or is still crossing, so that a reset
-on one side never leaves a stale pointer or a false vsync on the other.
+``rst_n`` and ``display_rst_n`` are synchronous and active low. Either can
+be asserted alone in traffic, for any number of cycles, one included, and
+both are asserted at power-up, in either order.
+
+Each reset reaches the other clock through ``atw_ldc_reset_bridge`` as a
+request, which the other side answers with an acknowledge, each through its
+own synchronizer. The side whose reset is asserted holds its ends of the
+output FIFO and of the vsync crossing in reset until its request has been
+acknowledged, its reset has ended and the acknowledge has fallen again. The
+other side holds its ends in reset for as long as it sees the request. Both
+ends of every crossing are therefore in reset together after any reset, and
+neither leaves reset before both sides have seen it and both resets are
+released. A reset that comes while the acknowledge of an earlier request is
+still high starts a new handshake as soon as it falls.
+
+For a reset asserted while both sides are out of reset and no handshake is
+under way, the handshake takes the steps below. "Own" edges belong to the
+clock of the asserted reset and "other" edges to the other clock. The n-th
+edge after an edge counts only later edges, since an edge of one clock that
+falls at the same time as an edge of the other samples the value from before
+it.
+
+====  ==========================================  ==============================
+step  edge                                        event
+====  ==========================================  ==============================
+A     first own edge with the reset low           own side in reset, request
+                                                  rises
+B     second other edge after A                   request seen, other side in
+                                                  reset from the next other edge
+C     second own edge after B                     acknowledge seen
+D     own edge after C, or the first own edge     request falls
+      with the reset high if that is later
+E     second other edge after D                   request gone, other side out
+                                                  of reset from the next other
+                                                  edge
+F     second own edge after E                     acknowledge gone
+G     second own edge after F                     own crossing ends out of
+                                                  reset from this edge
+====  ==========================================  ==============================
+
+Only the output unit and the vsync crossing follow these steps, each end on
+its own side. The registers, the sequencer and the other units follow
+``rst_n`` alone. The ports behave as follows around each reset:
+
+==================  =========================================================
+``rst_n``           own clock ``clk``, other clock ``display_clk``
+==================  =========================================================
+``PREADY``          low at every clk edge with ``rst_n`` low. An access set
+                    up in the first cycle with ``rst_n`` high completes in
+                    its first access cycle.
+``ARVALID``         low at every clk edge with ``rst_n`` low, and no AR is
+                    sent until a frame starts under a set committed after
+                    the reset.
+``RREADY``          low at every clk edge with ``rst_n`` low and at the
+                    first edge with it high.
+``TVALID``          may stay high up to B with beats of the cut frame, which
+                    leave in order, and is low from B until a frame that
+                    starts after the reset presents its first pixel.
+``display_vsync``   ignored up to and including the first display edge after
+                    E, and taken from the second.
+==================  =========================================================
+
+==================  =========================================================
+``display_rst_n``   own clock ``display_clk``, other clock ``clk``
+==================  =========================================================
+``TVALID``          low from the first display edge with ``display_rst_n``
+                    low until a frame that starts after the reset presents
+                    its first pixel, at a display edge after G at the
+                    earliest.
+``display_vsync``   ignored up to and including G, and taken from the next
+                    display edge.
+APB and AXI         not held. Reads in flight complete and are drained.
+==================  =========================================================
 
 - ``display_rst_n`` alone cuts the frame in flight on the clk side, as a late
-  vsync does, and no frame starts while the display side is in reset. The
-  display end of the vsync crossing leaves reset two display cycles after
-  ``display_rst_n``, once ``rst_n`` has crossed, so a vsync in those two
-  cycles is ignored. The stream resumes with the first frame that starts
-  after the reset.
+  vsync does. While the clk side sees the display side's request (from the
+  clk edge after B to E), a running frame is cut and drained, and no frame
+  starts. A frame that a vsync taken before the reset starts after E writes
+  its pixels once the display side is out of reset, and the stream resumes
+  with the first frame that starts after the reset.
 - ``rst_n`` alone resets the whole clk side, configuration sets included,
   and the stream stays idle (``TVALID`` low) until a frame starts after the
   reset. A reset in the middle of an AXI burst leaves the slave waiting for
   beats that never come, so ``rst_n`` is asserted in traffic only together
   with the reset of the memory, or after an abort.
-- A reset asserted alone must last at least four cycles of the other
-  domain's clock, so that the other side sees it.
-- No port accepts a transfer while the logic behind it is in reset:
-  ``PREADY``, ``RREADY`` and ``ARVALID`` are low while ``rst_n`` is low, and
-  ``TVALID`` is low while the display side is held in reset.
+- A reset asserted while a handshake is under way lengthens it or adds
+  another one. The steps above then give no exact edges, but both ends of
+  every crossing are still in reset together and no port takes a transfer
+  while the logic behind it is in reset.
 
 Units and data flow
 -------------------
@@ -117,8 +184,9 @@ Frame sequencing
 
 A frame starts three cycles after the synchronized vsync, once any due set
 has become active, when ``CTRL.ENABLE`` is set, a set has been applied since
-``rst_n`` and the display side is out of reset. The sequencer clears the
-cache directory (the source buffer may change between frames) and signals
+``rst_n`` and the clk side sees no reset request of the display side. The
+sequencer clears the cache directory (the source buffer may change between
+frames) and signals
 the start to the mesh unit, which fetches mesh rows 0 and 1, and then scans
 the output pixels in raster order. Each scanned pixel carries start of frame
 on ``(0, 0)``, end of line on ``x = W - 1`` and end of frame on the last
@@ -159,12 +227,15 @@ way, so that the next frame starts from empty queues:
   drain starts);
 - the request queue pops its entries without waiting for fills or
   committing them;
-- the filter and the write side of the output drop what they hold.
+- the filter drops what it holds, and the output unit drops every pixel it
+  takes.
 
-The drain ends when every unit reports itself idle at once, which includes
-no read outstanding on AXI and an empty queue and fill buffer. Pixels
-already in the output FIFO stay there until the display side discards them
-at the next vsync.
+The drain ends when the mesh, cache, fetch and filter units report
+themselves idle at once, which includes no read outstanding on AXI and an
+empty queue and fill buffer. It does not wait for the output unit, which
+writes each pixel into the FIFO, or drops it under flush, in the cycle it
+takes it, so it holds nothing on the clk side. Pixels already in the output
+FIFO stay there until the display side discards them at the next vsync.
 
 Abort and soft reset
 ~~~~~~~~~~~~~~~~~~~~

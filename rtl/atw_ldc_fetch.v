@@ -518,8 +518,10 @@ module atw_ldc_fetch #(
   assign m_axi_arburst = `ATW_LDC_AXI_BURST_INCR;
   assign m_axi_arcache = `ATW_LDC_AXI_CACHE;
   assign m_axi_arprot = `ATW_LDC_AXI_PROT;
-  assign m_axi_arvalid = ar_valid_reg;
-  assign m_axi_rready = rready_reg;
+  // Both registers hold their last value at the first edge of a reset, so
+  // rst_n gates them to keep the read channels idle at every edge in reset.
+  assign m_axi_arvalid = ar_valid_reg && rst_n;
+  assign m_axi_rready = rready_reg && rst_n;
 
   assign mesh_data_valid = mesh_data_valid_reg;
   assign mesh_data = beat_data_reg;

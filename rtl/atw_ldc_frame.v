@@ -16,7 +16,6 @@ module atw_ldc_frame (
     input  wire                        cache_idle,
     input  wire                        fetch_idle,
     input  wire                        filter_idle,
-    input  wire                        out_idle,
     input  wire                        out_frame_end,
     output wire                        set_apply,
     output wire                        frame_start,
@@ -97,7 +96,8 @@ module atw_ldc_frame (
   reg [COORD_W-1:0] last_x_reg;
   reg [COORD_W-1:0] last_y_reg;
 
-  wire all_idle = mesh_idle && cache_idle && fetch_idle && filter_idle && out_idle;
+  // The output unit writes or drops a pixel in the cycle it takes it, so it has no idle flag.
+  wire all_idle = mesh_idle && cache_idle && fetch_idle && filter_idle;
   wire drain_request = abort_request || soft_reset_request;
   wire soft_pending = soft_seen_reg || soft_reset_request;
   wire abort_pending = abort_seen_reg || abort_request;

@@ -13,7 +13,6 @@ module atw_ldc_out #(
     input  wire                      pixel_sof,
     input  wire                      pixel_eol,
     input  wire                      pixel_eof,
-    output wire                      out_idle,
     output wire                      out_frame_end,
     input  wire                      display_clk,
     input  wire                      display_rst_n,
@@ -32,6 +31,7 @@ module atw_ldc_out #(
   localparam DEPTH = 64;
 
   // WRITE SIDE
+  // Pixels go straight into the FIFO, so the write side never holds one.
   wire               write_ready;
   wire               write_valid = pixel_valid && !flush;
   wire               write_taken = write_valid && write_ready;
@@ -112,10 +112,8 @@ module atw_ldc_out #(
   end
 
   // OUTPUTS
-  // Pixels go straight into the FIFO, so the write side never holds one.
   // Under flush every pixel is taken and dropped, whatever the FIFO level.
   assign pixel_ready         = rst_n && (flush || write_ready);
-  assign out_idle            = 1'b1;
   assign out_frame_end       = frame_end_reg;
   assign m_axis_video_tvalid = display_rst_n && tvalid_reg;
   assign m_axis_video_tdata  = tdata_reg;

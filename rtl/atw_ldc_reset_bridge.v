@@ -11,35 +11,97 @@ module atw_ldc_reset_bridge #(
     output wire display_reset_active
 );
 
-  wire display_running;  // display_rst_n seen high in clk
-  wire clk_running;  // rst_n seen high in display_clk
+  // CLK SIDE
+  reg  clk_owed_reg;  // a handshake must end before the clk side leaves reset
+  reg  clk_request_reg;  // rst_n passed to the display side
+  reg  clk_returning_reg;  // request dropped, acknowledge not yet fallen
+  wire clk_request_ack;  // clk_request_seen back in clk
+  wire display_request_seen;  // display_request_reg in clk
 
-  // DISPLAY RESET INTO CLK
-  // The chain clears on rst_n, so the clk side also waits for the chain to
-  // refill after its own reset. That keeps it in reset for two more cycles,
-  // which is margin for the display side to finish entering its reset.
+  // DISPLAY SIDE
+  reg  display_owed_reg;
+  reg  display_request_reg;  // display_rst_n passed to the clk side
+  reg  display_returning_reg;
+  wire display_request_ack;  // display_request_seen back in display_clk
+  wire clk_request_seen;  // clk_request_reg in display_clk
+
+  // HANDSHAKES
+  // A request rises only while its acknowledge is low and stays up until the
+  // acknowledge is back and the reset is over. A reset that finds the
+  // acknowledge still high, from the last handshake or a stale one, leaves a
+  // handshake owed, which starts as soon as the acknowledge falls. Only an
+  // acknowledge of this side's own request holds it in reset.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clk_owed_reg      <= 1'b1;
+      clk_request_reg   <= clk_request_reg || !clk_request_ack;
+      clk_returning_reg <= clk_returning_reg && clk_request_ack;
+    end else begin
+      clk_owed_reg      <= clk_owed_reg && !(clk_request_reg && clk_request_ack);
+      clk_request_reg   <= !clk_request_ack && (clk_request_reg || clk_owed_reg);
+      clk_returning_reg <= (clk_request_reg || clk_returning_reg) && clk_request_ack;
+    end
+  end
+
+  always @(posedge display_clk) begin
+    if (!display_rst_n) begin
+      display_owed_reg      <= 1'b1;
+      display_request_reg   <= display_request_reg || !display_request_ack;
+      display_returning_reg <= display_returning_reg && display_request_ack;
+    end else begin
+      display_owed_reg <= display_owed_reg && !(display_request_reg && display_request_ack);
+      display_request_reg <= !display_request_ack && (display_request_reg || display_owed_reg);
+      display_returning_reg <= (display_request_reg || display_returning_reg) &&
+          display_request_ack;
+    end
+  end
+
+  // CROSSINGS
+  // A request chain clears in the receiving side's own reset, which settles
+  // the loop at power-up. The acknowledge chains keep their value through
+  // reset, because the request logic reads them then. A request seen again
+  // after such a clear is stale, and the sender ignores its acknowledge.
   atw_sync #(
       .STAGES(SYNC_STAGES)
-  ) u_display_reset_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .data_in (display_rst_n),
-      .data_out(display_running)
-  );
-
-  // CLK RESET INTO DISPLAY
-  atw_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_clk_reset_sync (
+  ) u_clk_request_sync (
       .clk     (display_clk),
       .rst_n   (display_rst_n),
-      .data_in (rst_n),
-      .data_out(clk_running)
+      .data_in (clk_request_reg),
+      .data_out(clk_request_seen)
+  );
+
+  atw_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_clk_request_ack_sync (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .data_in (clk_request_seen),
+      .data_out(clk_request_ack)
+  );
+
+  atw_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_display_request_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .data_in (display_request_reg),
+      .data_out(display_request_seen)
+  );
+
+  atw_sync #(
+      .STAGES(SYNC_STAGES)
+  ) u_display_request_ack_sync (
+      .clk     (display_clk),
+      .rst_n   (1'b1),
+      .data_in (display_request_seen),
+      .data_out(display_request_ack)
   );
 
   // OUTPUTS
-  assign clk_pair_rst_n       = rst_n && display_running;
-  assign display_pair_rst_n   = display_rst_n && clk_running;
-  assign display_reset_active = !display_running;
+  assign clk_pair_rst_n = rst_n && !clk_owed_reg && !clk_request_reg && !clk_returning_reg &&
+      !display_request_seen;
+  assign display_pair_rst_n = display_rst_n && !display_owed_reg && !display_request_reg &&
+      !display_returning_reg && !clk_request_seen;
+  assign display_reset_active = display_request_seen;
 
 endmodule

@@ -93,7 +93,6 @@ module atw_ldc_top #(
   wire                                 cache_idle;
   wire                                 fetch_idle;
   wire                                 filter_idle;
-  wire                                 out_idle;
   wire                                 out_frame_end;
 
   // EVENTS
@@ -255,7 +254,6 @@ module atw_ldc_top #(
       .cache_idle          (cache_idle),
       .fetch_idle          (fetch_idle),
       .filter_idle         (filter_idle),
-      .out_idle            (out_idle),
       .out_frame_end       (out_frame_end),
       .set_apply           (set_apply),
       .frame_start         (frame_start),
@@ -454,7 +452,6 @@ module atw_ldc_top #(
       .pixel_sof          (pixel_sof),
       .pixel_eol          (pixel_eol),
       .pixel_eof          (pixel_eof),
-      .out_idle           (out_idle),
       .out_frame_end      (out_frame_end),
       .display_clk        (display_clk),
       .display_rst_n      (display_pair_rst_n),

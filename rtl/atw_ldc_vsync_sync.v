@@ -33,14 +33,12 @@ module atw_ldc_vsync_sync #(
   end
 
   // CLK DOMAIN
-  wire                 toggle_sync;
-  wire                 running_sync;
-  reg                  toggle_last_reg;
-  reg  [SYNC_STAGES:0] settle_reg;  // fills with ones after reset
-  reg                  vsync_pulse_reg;
+  wire toggle_sync;
+  wire running_sync;
+  reg  toggle_last_reg;
+  reg  vsync_pulse_reg;
 
-  wire                 settled = settle_reg[SYNC_STAGES];
-  wire                 toggled = toggle_sync != toggle_last_reg;
+  wire toggled = toggle_sync != toggle_last_reg;
 
   atw_sync #(
       .STAGES(SYNC_STAGES)
@@ -60,17 +58,16 @@ module atw_ldc_vsync_sync #(
       .data_out(running_sync)
   );
 
-  // The chains restart from zero after reset, so edges are ignored until
-  // the last toggle value has been taken from a full chain.
+  // The chains restart from zero after reset. The reset bridge never lets
+  // this side leave reset before the display side has cleared its toggle, so
+  // a toggle seen high after reset is a vsync taken since, and it is passed on.
   always @(posedge clk) begin
     if (!rst_n) begin
       toggle_last_reg <= 1'b0;
-      settle_reg      <= {(SYNC_STAGES + 1) {1'b0}};
       vsync_pulse_reg <= 1'b0;
     end else begin
       toggle_last_reg <= toggle_sync;
-      settle_reg      <= {settle_reg[SYNC_STAGES-1:0], 1'b1};
-      vsync_pulse_reg <= settled && running_sync && toggled;
+      vsync_pulse_reg <= running_sync && toggled;
     end
   end
 

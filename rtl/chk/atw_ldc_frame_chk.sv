@@ -12,7 +12,6 @@ module atw_ldc_frame_chk (
     input logic        cache_idle,
     input logic        fetch_idle,
     input logic        filter_idle,
-    input logic        out_idle,
     input logic        set_apply,
     input logic        frame_start,
     input logic        dir_clear,
@@ -41,7 +40,7 @@ module atw_ldc_frame_chk (
   logic        scan_taken;
   logic [26:0] scan_beat;
 
-  assign all_idle   = mesh_idle && cache_idle && fetch_idle && filter_idle && out_idle;
+  assign all_idle   = mesh_idle && cache_idle && fetch_idle && filter_idle;
   assign scan_taken = scan_valid && scan_ready;
   assign scan_beat  = {scan_sof, scan_eol, scan_eof, scan_x, scan_y};
 
@@ -269,7 +268,6 @@ bind atw_ldc_frame atw_ldc_frame_chk u_atw_ldc_frame_chk (
     .cache_idle          (cache_idle),
     .fetch_idle          (fetch_idle),
     .filter_idle         (filter_idle),
-    .out_idle            (out_idle),
     .set_apply           (set_apply),
     .frame_start         (frame_start),
     .dir_clear           (dir_clear),

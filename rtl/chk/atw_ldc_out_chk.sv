@@ -9,7 +9,6 @@ module atw_ldc_out_chk (
     input logic        pixel_sof,
     input logic        pixel_eol,
     input logic        pixel_eof,
-    input logic        out_idle,
     input logic        out_frame_end,
     input logic        write_taken,
     input logic        display_clk,
@@ -67,8 +66,8 @@ module atw_ldc_out_chk (
 
   // WRITE SIDE RESET
   a_no_pixel_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pixel_ready && out_idle)
-  else $error("atw_ldc_out: pixel_ready high or not idle in reset");
+  assert property (@(posedge clk) !rst_n |-> !pixel_ready)
+  else $error("atw_ldc_out: pixel_ready high in reset");
 
   // PIXEL INPUT
   a_pixel_held :
@@ -144,7 +143,6 @@ bind atw_ldc_out atw_ldc_out_chk u_atw_ldc_out_chk (
     .pixel_sof          (pixel_sof),
     .pixel_eol          (pixel_eol),
     .pixel_eof          (pixel_eof),
-    .out_idle           (out_idle),
     .out_frame_end      (out_frame_end),
     .write_taken        (write_taken),
     .display_clk        (display_clk),

@@ -9,8 +9,7 @@ module atw_ldc_vsync_sync_chk #(
     input logic rst_n,
     input logic vsync_pulse,
     input logic toggle_reg,
-    input logic running_reg,
-    input logic settled
+    input logic running_reg
 );
 
   localparam int MAX_LATENCY = SYNC_STAGES + 1;  // clk samples after the first that saw the toggle
@@ -55,29 +54,47 @@ module atw_ldc_vsync_sync_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) vsync_pulse |=> !vsync_pulse)
   else $error("atw_ldc_vsync_sync: vsync_pulse longer than one cycle");
 
+  // VSYNC TAKEN SINCE RESET
+  // A toggle move out of reset, which only a vsync makes. The move of the last display edge
+  // counts at once, because a clk edge may fall before the next display edge.
+  logic toggle_moved;
+  logic vsync_taken_reg;
+  logic vsync_taken;
+
+  assign toggle_moved = toggle_reg != toggle_prev_reg && display_rst_n_reg;
+  assign vsync_taken  = vsync_taken_reg || toggle_moved;
+
+  always_ff @(posedge display_clk) begin
+    if (!display_rst_n) begin
+      vsync_taken_reg <= 1'b0;
+    end else if (toggle_moved) begin
+      vsync_taken_reg <= 1'b1;
+    end
+  end
+
   // CROSSING EVENTS
   // The display flops are sampled on clk edges here. A crossing event is a
-  // toggle change seen with the running bit high; every pulse must follow one
-  // within the latency, at most one pulse per event, and an event seen while
-  // the clk side is settled must give its pulse.
+  // toggle change seen with the running bit high. The clk side's last toggle
+  // reads 0 in reset, so a toggle already high at the release is an event too.
+  // Every pulse must follow an event within the latency, at most one pulse per
+  // event, and every event must give its pulse.
   logic toggle_seen_reg;
+  logic clk_rst_n_reg;
   logic event_now;
   int unsigned event_age;
   int unsigned pulses_since_event;
-  logic deliverable;
 
   assign event_now = (toggle_reg != toggle_seen_reg) && running_reg;
 
   always_ff @(posedge clk) begin
-    toggle_seen_reg <= toggle_reg;
+    toggle_seen_reg <= rst_n ? toggle_reg : 1'b0;
+    clk_rst_n_reg   <= rst_n;
     if (!rst_n) begin
       event_age          <= AGE_LIMIT;
       pulses_since_event <= 0;
-      deliverable        <= 1'b0;
     end else if (event_now) begin
       event_age          <= 0;
       pulses_since_event <= 0;
-      deliverable        <= settled;
     end else begin
       if (event_age < AGE_LIMIT) begin
         event_age <= event_age + 1;
@@ -88,6 +105,12 @@ module atw_ldc_vsync_sync_chk #(
     end
   end
 
+  // Both ends reset together, so a toggle high when the clk side leaves reset
+  // comes from a vsync that the display side took after its own reset.
+  a_toggle_clear_at_release :
+  assert property (@(posedge clk) rst_n && !clk_rst_n_reg |-> !toggle_reg || vsync_taken)
+  else $error("atw_ldc_vsync_sync: stale toggle when the clk side left reset");
+
   a_pulse_follows_event :
   assert property (@(posedge clk) disable iff (!rst_n) vsync_pulse |-> event_age <= MAX_LATENCY)
   else $error("atw_ldc_vsync_sync: vsync_pulse without a display vsync");
@@ -97,8 +120,8 @@ module atw_ldc_vsync_sync_chk #(
   else $error("atw_ldc_vsync_sync: two pulses for one display vsync");
 
   a_event_delivered :
-  assert property (@(posedge clk) disable iff (!rst_n) deliverable && event_age == MAX_LATENCY + 1
-      |-> pulses_since_event == 1)
+  assert property (@(posedge clk) disable iff (!rst_n) event_age == MAX_LATENCY + 1 |->
+      pulses_since_event == 1)
   else $error("atw_ldc_vsync_sync: display vsync lost");
 
   // COVERAGE
@@ -120,6 +143,5 @@ bind atw_ldc_vsync_sync atw_ldc_vsync_sync_chk #(
     .rst_n        (rst_n),
     .vsync_pulse  (vsync_pulse),
     .toggle_reg   (toggle_reg),
-    .running_reg  (running_reg),
-    .settled      (settled)
+    .running_reg  (running_reg)
 );
