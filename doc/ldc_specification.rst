@@ -591,3 +591,40 @@ Budgets
   target.
 - One 16x16 multiply or one 32-bit add per stage at the slow corner, and
   every SRAM output registered before logic.
+
+Cache window
+~~~~~~~~~~~~
+
+A pixel reads rows ``y0`` and ``y0 + 1`` of each inside channel, so its
+lines span ``(V_max >> 8) - (V_min >> 8) + 2`` rows, where ``V_max`` and
+``V_min`` are the largest and smallest ``V`` of its inside channels. The
+directory holds ``CACHE_ROWS`` rows of each column, so the lines fit it at
+every sub-texel phase when ``V_max - V_min`` is at most ``CACHE_ROWS - 2``
+texels. For a lens G lies between R and B, and this is the vertical distance
+from R to B.
+
+Inside this envelope no pixel splits for a slot collision. On a mesh that
+does not fold back on itself, a line is evicted only after the last pixel
+that needs it, so every source line is fetched once per frame and the fill
+commits bound the throughput at ``1 / (1 + f)`` pixel per clock, ``f`` being
+the fills per pixel. At a scale of one, ``f`` is 1/16 and the bound is 0.94.
+The 0.85 pixel per clock of the targets must hold up to the edge of the
+envelope.
+
+==========  ===================================  ========  =============================
+CACHE_ROWS  largest vertical distance, R to B    required  measured at that distance
+==========  ===================================  ========  =============================
+8           6 texels                             0.85      0.94
+16          14 texels                            0.85      0.94
+32          15.996 texels, the limit of the      0.85      0.94
+            offset fields (30 would fit)
+==========  ===================================  ========  =============================
+
+The measured figures are pixels into the output FIFO per clk over a
+1920x1080 frame at that distance, every source line read once (``make
+ldc-test``, envelope_throughput on each build).
+
+Beyond the envelope some pixels split, and their entries evict lines that
+the next pixels read again. The throughput then falls far below the target,
+to about 29 clk cycles a pixel with R and B 16 rows apart at ``CACHE_ROWS``
+16 (``make ldc-test``, split_offsets).

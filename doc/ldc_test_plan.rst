@@ -116,14 +116,32 @@ soft_reset_traffic     soft reset in the same traffic with a pending set and
                        the pending set applied; an idle soft reset after an
                        abort
 reset_clk_alone        ``rst_n`` of 4, 8 and 40 cycles mid-frame with the
-                       output FIFO full: ports idle in reset, APB in the
-                       first cycle after it, a vsync in the first display
-                       cycle after it, reset values, a whole frame after
+                       output FIFO full: ports idle at every edge in reset
+                       and RREADY low at the first after, beats of the cut
+                       frame only up to step B of the reset handshake, APB
+                       in the first cycle after, reset values, a whole frame
+                       after
 reset_display_alone    ``display_rst_n`` of 4 and 40 display cycles, with and
-                       without a vsync at release: no TVALID in reset, the
-                       clk-side frame cut and counted, TUSER on the first
-                       beat after
+                       without a vsync at release, which is ignored: no
+                       TVALID from the first edge in reset, the clk-side
+                       frame cut and counted, the next frame at the
+                       following vsync with TUSER on its first beat
 reset_both             both resets, released in either order
+reset_pulse_clk_slow,  one clk cycle of ``rst_n``, twice, with frames
+_equal, _fast          streaming, reads outstanding and the output FIFO
+                       holding pixels, ``display_clk`` at 222.75, 425 and
+                       500 MHz: ports idle at the reset edge and RREADY low
+                       at the next, no beat after step B, APB in the first
+                       cycle after, a vsync at the first display edge that
+                       takes it, no AR until a frame under a new commit
+                       starts, two whole frames after
+reset_pulse_display    one display cycle of ``display_rst_n``, twice, in the
+_slow, _equal, _fast   same traffic and clocks: no TVALID from the reset
+                       edge, an APB access and an R beat at the first clk
+                       edge after step E, a vsync at the display edge after
+                       G that starts the next frame, or one at G that is
+                       ignored, the cut frame counted, two whole frames
+                       after, the first presented after G
 =====================  ======================================================
 
 Stream, clocks and targets:
@@ -150,6 +168,11 @@ target_panel_1080p90   two frames at 1080p 90 Hz panel timing with no
                        active-video cycle that finds the stream empty
 target_mesh_latency    first mesh read within 64 cycles of the vsync that
                        applies a new mesh base or spacing
+envelope_throughput    a 1920x1080 frame with R and B the largest vertical
+                       distance apart that fits the cache window, measured as
+                       target_throughput: at least 0.85 pixel per clk, and
+                       every source line read exactly once (also on 8 and 32
+                       cached rows)
 =====================  ======================================================
 
 Parameter range:

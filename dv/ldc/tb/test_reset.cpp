@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <deque>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -23,11 +24,6 @@ constexpr uint64_t kSecondMeshBase = kHigh + 0x1800'0000;
 constexpr unsigned kLatency = 160;
 constexpr unsigned kSlowLatency = 1500;
 constexpr double kArreadyGap = 0.5;
-
-// A clk-side reset reaches the read end of the output FIFO through a two-flop synchronizer,
-// so pixels already there may still leave for a few display cycles. Beats within this many
-// display edges of the first clk edge in reset are taken as the cut frame's own.
-constexpr uint64_t kResetCrossingEdges = 4;
 
 // REGISTERS
 struct ShadowRegister {
@@ -107,6 +103,16 @@ class ReadWatch {
   uint64_t mesh_ars() const { return mesh_ars_; }
   const std::set<uint64_t>& lines() const { return lines_; }
   uint64_t last_r_cycle() const { return last_r_cycle_; }
+  bool beat_at(uint64_t cycle) const {
+    return std::binary_search(beat_cycles_.begin(), beat_cycles_.end(), cycle);
+  }
+  // Whether a read now outstanding has its first R beat due in the given cycles
+  bool due_between(uint64_t from, uint64_t to) const {
+    for (const auto& entry : accepted_)
+      for (uint64_t cycle : entry.second)
+        if (cycle + latency_ >= from && cycle + latency_ <= to) return true;
+    return false;
+  }
   // Cycle of the first R beat that the memory can send for a read now outstanding
   uint64_t first_due() const {
     uint64_t due = ~0ull;
@@ -185,6 +191,7 @@ class ReadWatch {
         lines_.insert(uint64_t(t.m_axi_araddr));
       }
     }
+    if (t.m_axi_rvalid && t.m_axi_rready) beat_cycles_.push_back(now);
     if (t.m_axi_rvalid && t.m_axi_rready && t.m_axi_rlast) {
       auto& queue = accepted_[t.m_axi_rid];
       if (queue.empty())
@@ -205,6 +212,7 @@ class ReadWatch {
   uint64_t mesh_ars_ = 0;
   std::set<uint64_t> lines_;
   uint64_t last_r_cycle_ = 0;
+  std::vector<uint64_t> beat_cycles_;  // R beats taken, in order
   std::string forbid_ar_;
   bool watch_irq_ = false;
   uint64_t irq_cycle_ = 0;
@@ -226,20 +234,31 @@ class StreamWatch {
 
   void expect_idle(uint64_t from_display_cycle, const std::string& after) {
     idle_from_ = from_display_cycle;
+    idle_time_ = 0;
+    idle_after_ = after;
+    idle_ = true;
+  }
+  // The same from the first display edge later than a time in ps
+  void expect_idle_after(uint64_t time, const std::string& after) {
+    idle_from_ = 0;
+    idle_time_ = time;
     idle_after_ = after;
     idle_ = true;
   }
   bool idle() const { return idle_; }
+  // Display cycles in a row, up to the last sample, with TVALID high
+  uint64_t valid_run() const { return valid_run_; }
 
  private:
   void sample() {
     Vatw_ldc_top& t = harness_.dut();
+    valid_run_ = t.m_axis_video_tvalid && !harness_.in_display_reset() ? valid_run_ + 1 : 0;
     if (!t.m_axis_video_tvalid) return;
     const uint64_t now = harness_.display_cycle();
-    if (!idle_ || now < idle_from_) return;
+    if (!idle_ || now < idle_from_ || harness_.display.next_rise() <= idle_time_) return;
     if (!t.m_axis_video_tuser)
-      harness_.fail("TVALID without TUSER at display cycle " + std::to_string(now) + ", " +
-                    std::to_string(now - idle_from_) + " display cycles after " + idle_after_ +
+      harness_.fail("TVALID without TUSER at display cycle " + std::to_string(now) + " (" +
+                    std::to_string(harness_.display.next_rise()) + " ps) after " + idle_after_ +
                     " (pixel " + hex(t.m_axis_video_tdata & 0xffffff, 6) + ")");
     idle_ = false;
   }
@@ -247,7 +266,95 @@ class StreamWatch {
   Harness& harness_;
   bool idle_ = false;
   uint64_t idle_from_ = 0;
+  uint64_t idle_time_ = 0;
   std::string idle_after_;
+  uint64_t valid_run_ = 0;
+};
+
+// RESET HANDSHAKE
+// Rising edges of one clock, at phase + k period
+struct ClockGrid {
+  uint64_t period;
+  uint64_t phase;
+
+  // The n-th edge strictly after a time, since an edge at the same time as one of the other
+  // clock samples the values from before it
+  uint64_t after(uint64_t time, unsigned n) const {
+    const uint64_t k = time < phase ? 0 : (time - phase) / period + 1;
+    return phase + (k + n - 1) * period;
+  }
+};
+
+ClockGrid clk_grid() { return {kClockPeriod, 0}; }
+
+ClockGrid display_grid(const Harness& harness) {
+  const uint64_t period = harness.display.period();
+  return {period, harness.display.next_rise() % period};
+}
+
+// Cycle index of the harness at the clk edge of a given time
+uint64_t clk_index(uint64_t time) { return time / kClockPeriod - 1; }
+
+// The handshake of the specification's clocks and resets section, as edge times in ps, for a
+// reset alone whose first own edge in reset is at time a and that lasts the given own cycles
+struct ResetSteps {
+  uint64_t a, b, c, d, e, f, g;
+};
+
+ResetSteps reset_steps(const ClockGrid& own, const ClockGrid& other, uint64_t a,
+                       unsigned cycles = 1) {
+  ResetSteps steps;
+  steps.a = a;
+  steps.b = other.after(a, 2);
+  steps.c = own.after(steps.b, 2);
+  steps.d = std::max(own.after(steps.c, 1), a + cycles * own.period);
+  steps.e = other.after(steps.d, 2);
+  steps.f = own.after(steps.e, 2);
+  steps.g = own.after(steps.f, 2);
+  return steps;
+}
+
+void print_steps(const ResetSteps& steps) {
+  std::printf("handshake at ps A %llu, B %llu, C %llu, D %llu, E %llu, F %llu, G %llu\n",
+              (unsigned long long)steps.a, (unsigned long long)steps.b,
+              (unsigned long long)steps.c, (unsigned long long)steps.d,
+              (unsigned long long)steps.e, (unsigned long long)steps.f,
+              (unsigned long long)steps.g);
+}
+
+// PORTS IN RESET
+// At every clk edge with rst_n low PREADY, ARVALID and RREADY are low, and RREADY is low at the
+// first edge after it. At every display edge with display_rst_n low TVALID is low. These hold
+// from the first edge of a reset, since the pulses come in traffic and no flop is unknown.
+class ResetPortWatch {
+ public:
+  explicit ResetPortWatch(Harness& harness) : harness_(harness) {
+    harness.add_monitor([this] { sample_clk(); });
+    harness.add_display_monitor([this] { sample_display(); });
+  }
+
+ private:
+  void sample_clk() {
+    Vatw_ldc_top& t = harness_.dut();
+    const std::string when = " at cycle " + std::to_string(harness_.cycle());
+    if (harness_.in_reset()) {
+      if (t.s_apb_pready) harness_.fail("PREADY high with rst_n low" + when);
+      if (t.m_axi_arvalid) harness_.fail("ARVALID high with rst_n low" + when);
+      if (t.m_axi_rready) harness_.fail("RREADY high with rst_n low" + when);
+    } else if (was_in_reset_ && t.m_axi_rready) {
+      harness_.fail("RREADY high at the first edge after rst_n" + when);
+    }
+    was_in_reset_ = harness_.in_reset();
+  }
+
+  void sample_display() {
+    if (harness_.in_display_reset() && harness_.dut().m_axis_video_tvalid)
+      harness_.fail("TVALID high with display_rst_n low at display cycle " +
+                    std::to_string(harness_.display_cycle()));
+  }
+
+  Harness& harness_;
+  bool was_in_reset_ = false;
 };
 
 // FRAMES
@@ -558,11 +665,13 @@ void clk_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
 
   // rst_n alone with the memory reset beside it, TREADY high and an APB write tried in reset
   harness.display.set_mode(StreamMode::always_ready);
+  // Beats of the cut frame may still leave up to step B of the handshake
+  const ResetSteps steps = reset_steps(clk_grid(), display_grid(harness),
+                                       (harness.cycle() + 1) * kClockPeriod, cycles);
+  stream.expect_idle_after(steps.b, name);
   harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
   harness.set_reset(true);
-  harness.step(1);
-  stream.expect_idle(harness.display_cycle() + kResetCrossingEdges, name);
-  harness.step(cycles - 1);
+  harness.step(cycles);
 
   // Release with an APB access, a vsync and TREADY in the first cycle
   const uint32_t colour = 0x5a0000u | cycles;
@@ -593,7 +702,7 @@ void display_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
 
   // The clk side keeps working, so APB accesses take no wait state during the reset
   harness.display.set_mode(StreamMode::always_ready);
-  stream.expect_idle(harness.display_cycle() + 1, name);
+  stream.expect_idle(harness.display_cycle(), name);
   harness.pulse_display_reset(edges, [&harness, vsync_at_release] {
     if (vsync_at_release)
       harness.display.start(0);
@@ -612,7 +721,8 @@ void display_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
   reads.expect_first_ar();
   check_first_access(harness, access, access.posted + 2, 0, name);
 
-  uint64_t first_vsync = release_vsyncs, last_vsync = release_vsyncs + 1;
+  // A vsync at the release comes before step G of the handshake, so it is ignored
+  uint64_t first_vsync = release_vsyncs + 1, last_vsync = release_vsyncs + 1;
   if (!vsync_at_release) {
     // The cut drains and nothing starts until a real vsync
     harness.wait_for(
@@ -639,6 +749,263 @@ void display_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
   expect_register(harness, ATW_LDC_REG_FRAMES_LATE, late + 1, "FRAMES_LATE after " + name);
   expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done + 1, "FRAMES_DONE after " + name);
   harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
+}
+
+// ONE-CYCLE RESETS
+// A pulse of one cycle of either reset, in a frame that the block outpaces under random TREADY,
+// so the output FIFO holds pixels, with reads outstanding.
+
+constexpr double kPulseReadyChance = 0.3;
+constexpr unsigned kPulseReads = 4;
+constexpr uint64_t kPulseValidRun = 256;  // display cycles of TVALID in a row before the pulse
+constexpr unsigned kPulsePixels = 1000;
+
+// VSYNC AT A GIVEN EDGE
+// The display's timing generator is stopped around a pulse, and this places one vsync so
+// that the display edge at the given time samples it
+class VsyncAt {
+ public:
+  explicit VsyncAt(Harness& harness) : harness_(harness) {
+    harness.add_display_monitor([this] { sample(); });
+  }
+  void arm(uint64_t time) {
+    target_ = time;
+    armed_ = true;
+  }
+  void check_done(const std::string& after) {
+    harness_.check(!armed_, "vsync after " + after + " never placed at " + std::to_string(target_) +
+                                " ps");
+  }
+
+ private:
+  void sample() {
+    if (!armed_) return;
+    const uint64_t edge = harness_.display.next_rise();
+    if (edge + harness_.display.period() == target_) {
+      harness_.display.start(0);
+      armed_ = false;
+    } else if (edge >= target_) {
+      harness_.fail("vsync edge at " + std::to_string(target_) + " ps passed");
+    }
+  }
+
+  Harness& harness_;
+  uint64_t target_ = 0;
+  bool armed_ = false;
+};
+
+// Frames of the busy mesh on the plain memory, so the block is far faster than the stream
+uint64_t pulse_frame_cycles(const Harness& harness, const LdcConfig& config) {
+  return paced_frame_cycles(config, harness.display.period(), kPulseReadyChance);
+}
+
+uint64_t pulse_frame_limit(const Harness& harness, const LdcConfig& config) {
+  return pulse_frame_cycles(harness, config) * harness.display.period() / kClockPeriod + 20000;
+}
+
+// Frames after the pulse, the stream always ready, each with room for the busy mesh
+uint64_t after_frame_cycles(const Harness& harness, const LdcConfig& config) {
+  const uint64_t pixels = uint64_t(config.out_width) * config.out_height;
+  return (kBusyCyclesPerPixel * pixels + 20000) * kClockPeriod / harness.display.period() + 1;
+}
+
+uint64_t after_frame_limit(const Harness& harness, const LdcConfig& config) {
+  return 2 * after_frame_cycles(harness, config) * harness.display.period() / kClockPeriod;
+}
+
+void start_after_frames(Harness& harness, const LdcConfig& config, uint64_t delay) {
+  harness.display.set_mode(StreamMode::always_ready);
+  harness.display.set_frame_cycles(after_frame_cycles(harness, config));
+  harness.display.start(delay);
+}
+
+// Starts a frame and returns its index once the traffic is there and the extra condition
+// holds. The stream must have shown TVALID in every one of the last kPulseValidRun display
+// cycles while it took about a third of them, so the output FIFO is not empty.
+unsigned pulse_traffic(Harness& harness, const ReadWatch& reads, const StreamWatch& stream,
+                       const LdcConfig& config, bool commit,
+                       const std::function<bool()>& ready = nullptr) {
+  if (commit) commit_set(harness, config);
+  enable(harness);
+  Display& display = harness.display;
+  const unsigned index = unsigned(display.frames().size());
+  display.set_mode(StreamMode::random_ready, kPulseReadyChance);
+  display.set_frame_cycles(pulse_frame_cycles(harness, config));
+  display.start(50);
+  harness.wait_for(
+      [&] {
+        const auto& frames = display.frames();
+        return frames.size() == index + 1 && !frames[index].complete() &&
+               frames[index].rgb.size() >= kPulsePixels && stream.valid_run() >= kPulseValidRun &&
+               reads.outstanding() >= kPulseReads && (!ready || ready());
+      },
+      pulse_frame_limit(harness, config), "traffic for the reset pulse");
+  std::printf("pulse with %u reads outstanding, %zu pixels of frame %u taken, TVALID high for "
+              "%llu display cycles\n",
+              reads.outstanding(), display.frames()[index].rgb.size(), index,
+              (unsigned long long)stream.valid_run());
+  return index;
+}
+
+// rst_n for one clk edge. TREADY is high from the pulse on, so a pixel presented after B is
+// taken and fails the test. The memory is reset with rst_n, and the probe drives an APB write
+// and ARREADY in the reset cycle. After it come an APB access in the first cycle with rst_n
+// high, ARREADY high, and a vsync at the first display edge that takes it, which starts
+// nothing because rst_n cleared the sets. Two whole frames follow a new commit, and no AR goes
+// out before the first of them starts.
+void clk_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
+                    const LdcConfig& config, bool write_first) {
+  const std::string name = "one-cycle rst_n pulse";
+  std::printf("%s, display_clk period %llu ps\n", name.c_str(),
+              (unsigned long long)harness.display.period());
+  const unsigned index = pulse_traffic(harness, reads, stream, config, true);
+
+  harness.display.set_mode(StreamMode::always_ready);
+  harness.display.stop();
+  const ResetSteps steps =
+      reset_steps(clk_grid(), display_grid(harness), (harness.cycle() + 1) * kClockPeriod);
+  print_steps(steps);
+  stream.expect_idle_after(steps.b, name);
+  vsync.arm(display_grid(harness).after(steps.e, 2));
+  harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
+  harness.set_reset(true);
+  harness.step(1);
+
+  const uint32_t colour = 0x3c0000u | (write_first ? 1 : 2);
+  FirstAccess access = post_first_access(harness, write_first, colour);
+  harness.set_reset_probe(false);
+  harness.set_reset(false);
+  reads.forbid_ar(name + " with no set committed");
+  check_first_access(harness, access, access.posted + 1, 0, name);
+  harness.wait_for([&] { return harness.time() > steps.g; }, 200, "the end of the handshake");
+  vsync.check_done(name);
+  expect_quiet(harness, reads, stream, name);
+
+  expect_reset_state(harness, "after " + name);
+  expect_cleared_shadow(harness, colour, name);
+  check_cut_frame(harness, index, config);
+
+  commit_set(harness, config);
+  enable(harness);
+  const uint64_t first_vsync = harness.display.vsyncs() + 1;
+  start_after_frames(harness, config, 50);
+  harness.wait_for([&] { return harness.display.vsyncs() >= first_vsync; }, 1000,
+                   "vsync after the commit");
+  reads.allow_ar();
+  reads.expect_first_ar();
+  for (unsigned k = 1; k <= 2; ++k) {
+    wait_frame(harness, index + k, after_frame_limit(harness, config));
+    check_next_frame(harness, index + k, config, first_vsync + k - 1, first_vsync + k - 1);
+  }
+  harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
+}
+
+// display_rst_n for one display edge, at a moment when R data of reads in flight is due at
+// the first clk edge after E, when the clk side is out of reset again. TVALID must be low from
+// A, an APB access set up at that clk edge completes without a wait state and an R beat is
+// taken there. A vsync at the display edge after G, the first that takes it, starts the next
+// frame, whose first pixel comes after G. A vsync at G is ignored, so the cut drains and
+// nothing starts until a later vsync. Two whole frames follow.
+void display_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
+                        const LdcConfig& config, bool commit, bool vsync_after) {
+  const std::string name = "one-cycle display_rst_n pulse";
+  std::printf("%s, display_clk period %llu ps, %s\n", name.c_str(),
+              (unsigned long long)harness.display.period(),
+              vsync_after ? "vsync at the display edge after G" : "vsync at G");
+  const uint32_t late = read_register(harness, ATW_LDC_REG_FRAMES_LATE);
+  const uint32_t done = read_register(harness, ATW_LDC_REG_FRAMES_DONE);
+
+  auto steps_now = [&harness] {
+    return reset_steps(display_grid(harness), clk_grid(), harness.display.next_rise());
+  };
+  auto data_due = [&] {
+    const uint64_t first = clk_index(clk_grid().after(steps_now().e, 1));
+    return reads.due_between(first - 3, first - 1);
+  };
+  const unsigned index = pulse_traffic(harness, reads, stream, config, commit, data_due);
+
+  harness.display.set_mode(StreamMode::always_ready);
+  harness.display.stop();
+  const ResetSteps steps = steps_now();
+  print_steps(steps);
+  const uint64_t first_clk = clk_index(clk_grid().after(steps.e, 1));
+  stream.expect_idle_after(steps.a - 1, name);
+  vsync.arm(vsync_after ? display_grid(harness).after(steps.g, 1) : steps.g);
+  uint64_t next_vsync = harness.display.vsyncs() + 1;
+  harness.pulse_display_reset(1);
+
+  harness.wait_for([&] { return harness.cycle() + 1 >= first_clk; }, 200,
+                   "the clk edge before the end of the handshake");
+  harness.check(harness.cycle() + 1 == first_clk, "stimulus: APB access posted late");
+  FirstAccess access = post_first_access(harness, commit, 0x00a5c3u);
+  check_first_access(harness, access, access.posted + 2, 0, name);
+  harness.check(reads.beat_at(first_clk), "stimulus: no R beat taken at cycle " +
+                                              std::to_string(first_clk) + ", the first after E");
+  reads.expect_first_ar();
+
+  harness.wait_for([&] { return harness.time() > steps.g + harness.display.period(); }, 200,
+                   "the vsync edge");
+  vsync.check_done(name);
+  if (vsync_after) {
+    harness.display.set_frame_cycles(after_frame_cycles(harness, config));
+  } else {
+    harness.wait_for(
+        [&] {
+          return (read_register(harness, ATW_LDC_REG_STATUS) & ATW_LDC_STATUS_STATE_MASK) ==
+                 ATW_LDC_STATE_IDLE;
+        },
+        20000, "idle state after " + name);
+    const uint64_t ars = reads.ars();
+    harness.step(500);
+    harness.check(reads.ars() == ars, "AR after " + name + " and a vsync at G");
+    harness.check(stream.idle(), "frame started after " + name + " and a vsync at G");
+    expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS after " + name + " and a vsync at G");
+    next_vsync = harness.display.vsyncs() + 1;
+    start_after_frames(harness, config, 50);
+  }
+
+  for (unsigned k = 1; k <= 2; ++k) {
+    wait_frame(harness, index + k, after_frame_limit(harness, config));
+    check_next_frame(harness, index + k, config, next_vsync + k - 1, next_vsync + k - 1);
+  }
+  const uint64_t first_pixel = harness.display.frames()[index + 1].first_time;
+  harness.check(first_pixel > steps.g, "first pixel after " + name + " at " +
+                                           std::to_string(first_pixel) + " ps, not after G at " +
+                                           std::to_string(steps.g) + " ps");
+  check_cut_frame(harness, index, config);
+  expect_register(harness, ATW_LDC_REG_FRAMES_LATE, late + 1, "FRAMES_LATE after " + name);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done + 2, "FRAMES_DONE after " + name);
+  harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
+}
+
+// Display clocks of the stream and clock tests
+enum class PulseClock { slow, equal, fast };
+
+void set_pulse_clock(Harness& harness, PulseClock clock) {
+  const uint64_t period = clock == PulseClock::slow    ? kPanelDisplayPeriod
+                          : clock == PulseClock::equal ? kClockPeriod
+                                                       : 2000;
+  harness.set_display_clock(period, seeded_display_phase(harness, period));
+}
+
+void run_pulses(Harness& harness, PulseClock clock, bool clk_side) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
+  VsyncAt vsync(harness);
+  LdcConfig config = busy_config();
+  load_busy(harness, config, uint32_t(harness.options().seed));
+  harness.display.expect_frame(config.out_width, config.out_height);
+  set_pulse_clock(harness, clock);
+  harness.set_watchdog(harness.cycle() + 4 * pulse_frame_limit(harness, config) +
+                       6 * after_frame_limit(harness, config));
+  if (clk_side) {
+    clk_pulse_case(harness, reads, stream, vsync, config, true);
+    clk_pulse_case(harness, reads, stream, vsync, config, false);
+  } else {
+    display_pulse_case(harness, reads, stream, vsync, config, true, true);
+    display_pulse_case(harness, reads, stream, vsync, config, false, false);
+  }
 }
 
 }  // namespace
@@ -886,13 +1253,13 @@ LDC_TEST(soft_reset_traffic, harness) {
 
 // CLK-SIDE RESET ALONE
 // rst_n alone in mid-frame with pixels in the output FIFO: 4 cycles with the display clock
-// faster than clk, then 8 and 40 cycles on the panel clock. 4 and 8 are the shortest that
-// last four display cycles, which the specification asks of a reset alone. Each is followed
-// by a new commit and a whole frame.
+// faster than clk, then 8 and 40 cycles on the panel clock. Each is followed by a new commit
+// and a whole frame.
 
 LDC_TEST(reset_clk_alone, harness) {
   ReadWatch reads(harness);
   StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
   LdcConfig config = reset_config();
   load_reset_config(harness, config);
   harness.set_watchdog(harness.cycle() + 8 * frame_limit(config));
@@ -905,13 +1272,14 @@ LDC_TEST(reset_clk_alone, harness) {
 }
 
 // DISPLAY-SIDE RESET ALONE
-// display_rst_n alone in mid-frame with the output FIFO full, on the panel clock so that four
-// display cycles are at least four clk cycles. The frame is cut on the clk side and the next
-// one must begin with TUSER, with a vsync in the first cycle after the release or none at all.
+// display_rst_n alone in mid-frame with the output FIFO full, for 4 and 40 cycles of the panel
+// clock. The frame is cut on the clk side and the next one must begin with TUSER at the first
+// vsync after the handshake. A vsync in the first cycle after the release is ignored.
 
 LDC_TEST(reset_display_alone, harness) {
   ReadWatch reads(harness);
   StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
   LdcConfig config = reset_config();
   load_reset_config(harness, config);
   harness.set_display_clock(kPanelDisplayPeriod,
@@ -932,6 +1300,7 @@ LDC_TEST(reset_display_alone, harness) {
 LDC_TEST(reset_both, harness) {
   ReadWatch reads(harness);
   StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
   LdcConfig config = reset_config();
   load_reset_config(harness, config);
   harness.set_watchdog(harness.cycle() + 6 * frame_limit(config));
@@ -944,7 +1313,7 @@ LDC_TEST(reset_both, harness) {
     const unsigned index = frame_in_flight(harness, config, true);
 
     harness.display.set_mode(StreamMode::always_ready);
-    stream.expect_idle(harness.display_cycle() + 1, name);
+    stream.expect_idle(harness.display_cycle(), name);
     harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
     harness.pulse_display_reset(clk_first ? 40 : 8, [&harness] { harness.display.start(0); });
     harness.set_reset(true);
@@ -968,3 +1337,15 @@ LDC_TEST(reset_both, harness) {
     harness.check(reads.first_ar_cycle() != 0, "no AR after " + name);
   }
 }
+
+// ONE-CYCLE RESETS IN TRAFFIC
+// One clk cycle of rst_n, or one display cycle of display_rst_n, twice each, with the stream
+// slower than clk, equal to it at a phase drawn from the seed, and faster. The frames after
+// each pulse are checked pixel for pixel.
+
+LDC_TEST(reset_pulse_clk_slow, harness) { run_pulses(harness, PulseClock::slow, true); }
+LDC_TEST(reset_pulse_clk_equal, harness) { run_pulses(harness, PulseClock::equal, true); }
+LDC_TEST(reset_pulse_clk_fast, harness) { run_pulses(harness, PulseClock::fast, true); }
+LDC_TEST(reset_pulse_display_slow, harness) { run_pulses(harness, PulseClock::slow, false); }
+LDC_TEST(reset_pulse_display_equal, harness) { run_pulses(harness, PulseClock::equal, false); }
+LDC_TEST(reset_pulse_display_fast, harness) { run_pulses(harness, PulseClock::fast, false); }

@@ -1,5 +1,7 @@
 #include <algorithm>
 #include <cstdio>
+#include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -37,6 +39,85 @@ void require_target_memory(Harness& harness) {
 
 // Clk edges after a point in time, up to the edge that ends the given cycle
 uint64_t clk_edges_after(uint64_t time, uint64_t cycle) { return cycle + 1 - time / kClockPeriod; }
+
+// CACHE WINDOW
+// The directory holds CACHE_ROWS rows of each 16-texel column, so a pixel's quads fit when its
+// top and bottom channels lie at most CACHE_ROWS - 2 rows apart. At 32 rows the offset fields,
+// which put R and B at most 4,095/256 texels apart, are the tighter limit.
+constexpr int32_t kFieldSpread = 2047 + 2048;
+constexpr int32_t kEnvelopeSpread =
+    std::min<int32_t>(256 * (int32_t(kCacheRows) - 2), kFieldSpread);
+
+// G a sub-texel shift from the identity, R above and B below it at the widest spread that fits,
+// and R and B swinging 300/256 texel either way from one mesh column to the next
+std::vector<LdcMeshPoint> envelope_mesh(const LdcConfig& config) {
+  std::vector<LdcMeshPoint> mesh = ldc_mesh_identity(config);
+  const unsigned columns = ldc_mesh_columns(config);
+  for (size_t k = 0; k < mesh.size(); ++k) {
+    const int32_t swing = (k % columns) % 2 ? 300 : -300;
+    mesh[k].gx += 0x50;
+    mesh[k].gy += 0xa0;
+    mesh[k].rx = swing;
+    mesh[k].ry = -(kEnvelopeSpread / 2);
+    mesh[k].bx = -swing;
+    mesh[k].by = kEnvelopeSpread - kEnvelopeSpread / 2;
+  }
+  return mesh;
+}
+
+// Rows of every inside channel of every pixel, from the mesh as written. Fails unless each
+// pixel with R and B inside spreads exactly the envelope and no pixel spans more rows than
+// the cache holds.
+void check_envelope_stimulus(Harness& harness, const LdcConfig& config,
+                             const std::vector<LdcMeshPoint>& mesh) {
+  const unsigned log2 = ldc_grid_log2(config);
+  const unsigned spacing = 1u << log2;
+  const unsigned columns = ldc_mesh_columns(config);
+  uint64_t at_edge = 0;
+  unsigned widest = 0;
+  for (unsigned y = 0; y < config.out_height; ++y) {
+    for (unsigned x = 0; x < config.out_width; ++x) {
+      const unsigned i = x >> log2, j = y >> log2;
+      const LdcMeshPoint* corner[4] = {&mesh[size_t(j) * columns + i],
+                                       &mesh[size_t(j) * columns + i + 1],
+                                       &mesh[size_t(j + 1) * columns + i],
+                                       &mesh[size_t(j + 1) * columns + i + 1]};
+      auto field = [&](int32_t LdcMeshPoint::*member) {
+        return ldc_interpolate(log2, corner[0]->*member, corner[1]->*member, corner[2]->*member,
+                               corner[3]->*member, x & (spacing - 1), y & (spacing - 1));
+      };
+      const int32_t gx = field(&LdcMeshPoint::gx), gy = field(&LdcMeshPoint::gy);
+      const int32_t u[3] = {gx + field(&LdcMeshPoint::rx), gx, gx + field(&LdcMeshPoint::bx)};
+      const int32_t v[3] = {gy + field(&LdcMeshPoint::ry), gy, gy + field(&LdcMeshPoint::by)};
+
+      int32_t top = INT32_MAX, bottom = INT32_MIN;
+      bool inside[3];
+      for (unsigned c = 0; c < 3; ++c) {
+        inside[c] = ldc_inside(config, u[c], v[c]);
+        if (!inside[c]) continue;
+        const int32_t row = v[c] >> 8;
+        top = std::min(top, row);
+        bottom = std::max(bottom, std::min(row + 1, int32_t(config.src_height) - 1));
+      }
+      if (top > bottom) continue;
+      const unsigned rows = unsigned(bottom - top + 1);
+      widest = std::max(widest, rows);
+      if (rows > kCacheRows)
+        harness.fail("stimulus: pixel (" + std::to_string(x) + ", " + std::to_string(y) +
+                     ") spans " + std::to_string(rows) + " source rows");
+      if (inside[0] && inside[2]) {
+        if (v[2] - v[0] != kEnvelopeSpread)
+          harness.fail("stimulus: pixel (" + std::to_string(x) + ", " + std::to_string(y) +
+                       ") has R and B " + std::to_string(v[2] - v[0]) + "/256 rows apart");
+        ++at_edge;
+      }
+    }
+  }
+  std::printf("stimulus: R and B %d/256 rows apart in %llu pixels, at most %u rows a pixel\n",
+              kEnvelopeSpread, (unsigned long long)at_edge, widest);
+  harness.check(at_edge * 10 > 9 * uint64_t(config.out_width) * config.out_height,
+                "stimulus: R and B both inside in only " + std::to_string(at_edge) + " pixels");
+}
 
 }  // namespace
 
@@ -257,4 +338,68 @@ LDC_TEST(target_mesh_latency, harness) {
                   "first mesh AR " + std::to_string(latencies[index]) +
                       " clk cycles after vsync " + std::to_string(index + 1) + ", above " +
                       std::to_string(kMaxMeshLatency));
+}
+
+// THROUGHPUT AT THE EDGE OF THE CACHE WINDOW
+// A 1920x1080 frame whose R and B lie the largest vertical distance apart at which a pixel's
+// rows still fit the directory, measured as target_throughput measures it. Inside the window
+// no line is evicted while a pixel still needs it, so each source line is read once.
+
+LDC_TEST(envelope_throughput, harness) {
+  require_target_memory(harness);
+  LdcConfig config = target_config();
+  const std::vector<LdcMeshPoint> mesh = envelope_mesh(config);
+  check_envelope_stimulus(harness, config, mesh);
+  load_source(harness, config, ldc_source_random(1920, 1080, uint32_t(harness.options().seed)));
+  load_mesh(harness, config, mesh);
+
+  std::map<uint64_t, unsigned> line_reads;
+  uint64_t reads = 0;
+  harness.memory.add_burst_observer([&](const AxiBurstRecord& burst) {
+    if (burst.write || burst.id == kMeshId) return;
+    ++line_reads[burst.addr];
+    ++reads;
+  });
+
+  commit_set(harness, config);
+  enable(harness);
+  const uint64_t pixels = uint64_t(config.out_width) * config.out_height;
+  const uint64_t phase = seeded_display_phase(harness, kClockPeriod);
+  harness.set_display_clock(kClockPeriod, phase);
+  Display& display = harness.display;
+  display.expect_frame(config.out_width, config.out_height);
+  const uint64_t frame_cycles = 2 * pixels + 20000;
+  run_fast_display(harness, frame_cycles);
+  harness.set_watchdog(harness.cycle() + frame_cycles + 5000);
+  wait_frames(harness, 1, frame_cycles);
+  harness.check(display.frames()[0].vsyncs == 1, "frame did not start at the first vsync");
+
+  const CapturedFrame& frame = display.frames()[0];
+  const uint64_t vsync = display.arrivals().at(0).time;
+  const double span = clk_periods_between(vsync, frame.last_time);
+  const double rate = double(pixels) / span;
+  std::printf("display_clk period %llu ps, phase %llu ps, read latency %u cycles\n",
+              (unsigned long long)kClockPeriod, (unsigned long long)phase, kTargetReadLatency);
+  std::printf("throughput: %.4f pixels per clk, %llu pixels in %.1f clk cycles from vsync to "
+              "the last pixel on the stream\n",
+              rate, (unsigned long long)pixels, span);
+  std::printf("source reads: %llu line bursts of %zu lines, %.4f times the source frame\n",
+              (unsigned long long)reads, line_reads.size(),
+              double(reads * 64) / double(4 * pixels));
+
+  check_frame(harness, 0, config);
+  const std::set<uint64_t> needed = ldc_source_lines(config, harness.model_memory());
+  for (const auto& line : line_reads) {
+    harness.check(needed.count(line.first) == 1,
+                  "source line " + hex(line.first, 10) + " read but not needed by the frame");
+    harness.check(line.second == 1, "source line " + hex(line.first, 10) + " read " +
+                                        std::to_string(line.second) + " times");
+  }
+  harness.check(line_reads.size() == needed.size(),
+                std::to_string(needed.size() - line_reads.size()) +
+                    " source lines needed but never read");
+  char text[128];
+  std::snprintf(text, sizeof text, "throughput %.4f pixels per clk, below %.2f", rate,
+                kMinPixelsPerClock);
+  harness.check(rate >= kMinPixelsPerClock, text);
 }
