@@ -26,7 +26,7 @@ module l17_miter #(
   wire [`ATW_LDC_MESH_ROW_W-1:0] gold_mesh_req_row;
   wire [`ATW_LDC_MESH_BURST_W-1:0] gold_mesh_req_burst;
   wire gold_m_cell_valid;
-  wire [4*(2*`ATW_LDC_GPOS_W+4*`ATW_LDC_OFFSET_W)-1:0] gold_m_cell_data;
+  wire [4*(`ATW_LDC_GPOS_W+7)+8*(`ATW_LDC_OFFSET_W+7)-1:0] gold_m_cell_data;
   wire gold_m_cell_poison;
   wire gold_rows_idle;
 
@@ -35,7 +35,7 @@ module l17_miter #(
   wire [`ATW_LDC_MESH_ROW_W-1:0] gate_mesh_req_row;
   wire [`ATW_LDC_MESH_BURST_W-1:0] gate_mesh_req_burst;
   wire gate_m_cell_valid;
-  wire [4*(2*`ATW_LDC_GPOS_W+4*`ATW_LDC_OFFSET_W)-1:0] gate_m_cell_data;
+  wire [4*(`ATW_LDC_GPOS_W+7)+8*(`ATW_LDC_OFFSET_W+7)-1:0] gate_m_cell_data;
   wire gate_m_cell_poison;
   wire gate_rows_idle;
 
@@ -144,8 +144,67 @@ module l17_miter #(
       (gold.tag_poison_reg == gate.tag_poison_reg) &&
       (gold.upper_point_reg == gate.upper_point_reg) &&
       (gold.upper_poison_reg == gate.upper_poison_reg) &&
-      (gold.right_column_reg == gate.right_column_reg) &&
-      (gold.right_poison_reg == gate.right_poison_reg);
+      (gold.left_column_reg == gate.left_column_reg) &&
+      (gold.left_poison_reg == gate.left_poison_reg) &&
+      (gold.tag_fy_reg == gate.tag_fy_reg) &&
+      (gold.grid_log2_reg == gate.grid_log2_reg) &&
+      (gold.column_valid_1_reg == gate.column_valid_1_reg) &&
+      (gold.column_closes_1_reg == gate.column_closes_1_reg) &&
+      (gold.column_poison_1_reg == gate.column_poison_1_reg) &&
+      (gold.column_valid_2_reg == gate.column_valid_2_reg) &&
+      (gold.column_closes_2_reg == gate.column_closes_2_reg) &&
+      (gold.column_poison_2_reg == gate.column_poison_2_reg) &&
+      (gold.column_valid_3_reg == gate.column_valid_3_reg) &&
+      (gold.column_closes_3_reg == gate.column_closes_3_reg) &&
+      (gold.column_poison_3_reg == gate.column_poison_3_reg) &&
+      (gold.gen_field[0].fy_1_reg == gate.gen_field[0].fy_1_reg) &&
+      (gold.gen_field[0].base_1_reg == gate.gen_field[0].base_1_reg) &&
+      (gold.gen_field[0].difference_1_reg == gate.gen_field[0].difference_1_reg) &&
+      (gold.gen_field[0].base_2_reg == gate.gen_field[0].base_2_reg) &&
+      (gold.gen_field[0].low_product_2_reg == gate.gen_field[0].low_product_2_reg) &&
+      (gold.gen_field[0].high_product_2_reg == gate.gen_field[0].high_product_2_reg) &&
+      (gold.gen_field[0].base_3_reg == gate.gen_field[0].base_3_reg) &&
+      (gold.gen_field[0].step_3_reg == gate.gen_field[0].step_3_reg) &&
+      (gold.gen_field[1].fy_1_reg == gate.gen_field[1].fy_1_reg) &&
+      (gold.gen_field[1].base_1_reg == gate.gen_field[1].base_1_reg) &&
+      (gold.gen_field[1].difference_1_reg == gate.gen_field[1].difference_1_reg) &&
+      (gold.gen_field[1].base_2_reg == gate.gen_field[1].base_2_reg) &&
+      (gold.gen_field[1].low_product_2_reg == gate.gen_field[1].low_product_2_reg) &&
+      (gold.gen_field[1].high_product_2_reg == gate.gen_field[1].high_product_2_reg) &&
+      (gold.gen_field[1].base_3_reg == gate.gen_field[1].base_3_reg) &&
+      (gold.gen_field[1].step_3_reg == gate.gen_field[1].step_3_reg) &&
+      (gold.gen_field[2].fy_1_reg == gate.gen_field[2].fy_1_reg) &&
+      (gold.gen_field[2].base_1_reg == gate.gen_field[2].base_1_reg) &&
+      (gold.gen_field[2].difference_1_reg == gate.gen_field[2].difference_1_reg) &&
+      (gold.gen_field[2].base_2_reg == gate.gen_field[2].base_2_reg) &&
+      (gold.gen_field[2].low_product_2_reg == gate.gen_field[2].low_product_2_reg) &&
+      (gold.gen_field[2].high_product_2_reg == gate.gen_field[2].high_product_2_reg) &&
+      (gold.gen_field[2].base_3_reg == gate.gen_field[2].base_3_reg) &&
+      (gold.gen_field[2].step_3_reg == gate.gen_field[2].step_3_reg) &&
+      (gold.gen_field[3].fy_1_reg == gate.gen_field[3].fy_1_reg) &&
+      (gold.gen_field[3].base_1_reg == gate.gen_field[3].base_1_reg) &&
+      (gold.gen_field[3].difference_1_reg == gate.gen_field[3].difference_1_reg) &&
+      (gold.gen_field[3].base_2_reg == gate.gen_field[3].base_2_reg) &&
+      (gold.gen_field[3].low_product_2_reg == gate.gen_field[3].low_product_2_reg) &&
+      (gold.gen_field[3].high_product_2_reg == gate.gen_field[3].high_product_2_reg) &&
+      (gold.gen_field[3].base_3_reg == gate.gen_field[3].base_3_reg) &&
+      (gold.gen_field[3].step_3_reg == gate.gen_field[3].step_3_reg) &&
+      (gold.gen_field[4].fy_1_reg == gate.gen_field[4].fy_1_reg) &&
+      (gold.gen_field[4].base_1_reg == gate.gen_field[4].base_1_reg) &&
+      (gold.gen_field[4].difference_1_reg == gate.gen_field[4].difference_1_reg) &&
+      (gold.gen_field[4].base_2_reg == gate.gen_field[4].base_2_reg) &&
+      (gold.gen_field[4].low_product_2_reg == gate.gen_field[4].low_product_2_reg) &&
+      (gold.gen_field[4].high_product_2_reg == gate.gen_field[4].high_product_2_reg) &&
+      (gold.gen_field[4].base_3_reg == gate.gen_field[4].base_3_reg) &&
+      (gold.gen_field[4].step_3_reg == gate.gen_field[4].step_3_reg) &&
+      (gold.gen_field[5].fy_1_reg == gate.gen_field[5].fy_1_reg) &&
+      (gold.gen_field[5].base_1_reg == gate.gen_field[5].base_1_reg) &&
+      (gold.gen_field[5].difference_1_reg == gate.gen_field[5].difference_1_reg) &&
+      (gold.gen_field[5].base_2_reg == gate.gen_field[5].base_2_reg) &&
+      (gold.gen_field[5].low_product_2_reg == gate.gen_field[5].low_product_2_reg) &&
+      (gold.gen_field[5].high_product_2_reg == gate.gen_field[5].high_product_2_reg) &&
+      (gold.gen_field[5].base_3_reg == gate.gen_field[5].base_3_reg) &&
+      (gold.gen_field[5].step_3_reg == gate.gen_field[5].step_3_reg);
 
   wire state_equal = registers_equal && (&stage_equal);
 
