@@ -271,7 +271,8 @@ module atw_ldc_cache_data #(
   reg  [                  1:0] op2_commit_bank_reg;
   reg  [          INDEX_W-1:0] op2_commit_index_reg;
   reg  [POSITIONS*INDEX_W-1:0] op2_bank_address_reg;
-  reg  [        POSITIONS-1:0] op2_bank_enable_reg;
+  wire [        POSITIONS-1:0] op2_bank_select;
+  wire [        POSITIONS-1:0] op2_bank_write;
   reg  [        POSITIONS-1:0] op2_used_reg;
   reg                          op2_poison_reg;
   reg  [           INFO_W-1:0] op2_info_reg;
@@ -283,11 +284,39 @@ module atw_ldc_cache_data #(
     op2_commit_bank_reg  <= op1_commit_bank_reg;
     op2_commit_index_reg <= op1_commit_index_reg;
     op2_bank_address_reg <= op1_bank_address;
-    op2_bank_enable_reg  <= op1_bank_enable;
     op2_used_reg         <= op1_used_reg;
     op2_poison_reg       <= op1_poison_reg;
     op2_info_reg         <= op1_info_reg;
   end
+
+  // BANK CONTROL
+  // Every bank takes its own copy of the write flag and of its select, which already holds the
+  // valid. A single write flag loaded the write pin of every macro (48 at CACHE_ROWS 32) and
+  // missed the clock there. Keep stops synthesis from merging the copies back into one.
+  genvar copy;
+  generate
+    for (copy = 0; copy < POSITIONS; copy = copy + 1) begin : gen_bank_control
+      (* keep *)
+      reg select_reg;
+      (* keep *)
+      reg write_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          select_reg <= 1'b0;
+        end else begin
+          select_reg <= op1_valid_reg && op1_bank_enable[copy];
+        end
+      end
+
+      always @(posedge clk) begin
+        write_reg <= op1_commit_reg;
+      end
+
+      assign op2_bank_select[copy] = select_reg;
+      assign op2_bank_write[copy]  = write_reg;
+    end
+  endgenerate
 
   // CHANNEL PLANES
   // Bank word k of a plane is texel k of the line, which is byte 4 k + channel of the fill.
@@ -313,8 +342,8 @@ module atw_ldc_cache_data #(
             .WIDTH(WORD_W)
         ) u_bank (
             .clk       (clk),
-            .enable    (op2_valid_reg && op2_bank_enable_reg[POSITION]),
-            .write     (op2_commit_reg),
+            .enable    (op2_bank_select[POSITION]),
+            .write     (op2_bank_write[POSITION]),
             .address   (op2_bank_address_reg[POSITION*INDEX_W+:INDEX_W]),
             .write_data(plane_word),
             .read_data (bank_read_data[POSITION*WORD_W+:WORD_W])
