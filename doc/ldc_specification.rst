@@ -532,21 +532,32 @@ Memories
 --------
 
 Every array over 4,096 bits sits behind a RAM wrapper that maps it onto
-ASAP7 macros, with the macro output registered before any logic.
+ASAP7 macros, with the macro output registered before any logic. The cache
+data and the request queue change size with the build, so each has a row
+for every build that differs. An array takes the first of its rows that
+matches the build, and synthesis fails on a build for which an array has no
+row.
 
-================  =================================  ========  =========================
-array             size at the default build          ports     macros
-================  =================================  ========  =========================
-cache data        3 planes x 4 banks x 512 x 128 b   one       24 x fakeram_256x128
-mesh ring         512 x 128 b                        one       2 x fakeram_256x128
-request queue     256 x 320 b (287 used)             1R1W      10 x fakeregfile_128x64
-fill buffer       MAX_READ_BURSTS x 512 b            1R1W      8 x fakeregfile_64x64
-================  =================================  ========  =========================
+=============  ===============================  =================================  =====  =======================
+array          build                            size                               ports  macros
+=============  ===============================  =================================  =====  =======================
+cache data     CACHE_ROWS 8                     3 planes x 4 banks x 256 x 128 b   one    12 x fakeram_256x128
+cache data     CACHE_ROWS 16                    3 planes x 4 banks x 512 x 128 b   one    24 x fakeram_256x128
+cache data     CACHE_ROWS 32                    3 planes x 4 banks x 1024 x 128 b  one    48 x fakeram_256x128
+mesh ring      every build                      512 x 128 b                        one    2 x fakeram_256x128
+request queue  CACHE_ROWS 8, MAX_READ_BURSTS 8  256 x 256 b (251 used)             1R1W   8 x fakeregfile_128x64
+request queue  every other build                256 x 320 b (263 to 311 used)      1R1W   10 x fakeregfile_128x64
+fill buffer    every build                      MAX_READ_BURSTS x 512 b            1R1W   8 x fakeregfile_64x64
+=============  ===============================  =================================  =====  =======================
+
+A queue entry holds 119 bits plus 12 bits per bit of the fill entry number
+and of the directory index, which is 287 bits at the default build. The
+fill buffer is at most 64 entries deep, so one macro depth serves every
+``MAX_READ_BURSTS``.
 
 The directory (4 banks x 512 entries of 8 bits at ``CACHE_ROWS`` 16), the
 poison bits, the output FIFO (64 x 26 bits) and the configuration sets are
-flops, each array at most 4,096 bits. ``CACHE_ROWS`` 8 and 32 take 12 and
-48 cache data macros.
+flops, each array at most 4,096 bits.
 
 Targets
 -------
