@@ -53,4 +53,4 @@ for report in results area cells memories slack paths endpoints endpoints_pin_lo
 done
 
 python3 tools/synth_summary.py --dir "$outdir" --top "$top" \
-  --specification "$specification" --units "$units"
+  --specification "$specification" --units "$units" --parameters "$parameters"

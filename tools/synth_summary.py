@@ -53,16 +53,55 @@ def unit_figures(module):
 
 
 # EXPECTED MACROS
-def expected_macros(specification):
+# Every array takes the first row of the Memories table whose build column matches the build,
+# either a list of parameter values or "every build". A table without that column has one row
+# per array, which is taken for every build.
+def build_matches(condition, build):
+    if condition in ("every build", "every other build"):
+        return True
+    pairs = [re.fullmatch(r"(\w+) (\S+)", part.strip()) for part in condition.split(",")]
+    if not all(pairs):
+        raise Failure(f"unparsed build in the Memories table: {condition}")
+    for pair in pairs:
+        if pair.group(1) not in build:
+            raise Failure(f"the synthesized build does not set {pair.group(1)}")
+    return all(build[pair.group(1)] == pair.group(2) for pair in pairs)
+
+
+def expected_macros(specification, parameters):
     text = read(specification)
     section = re.search(r"\nMemories\n-+\n(.*?)\n\S[^\n]*\n-+\n", text, re.S)
     if not section:
         raise Failure(f"no Memories section in {specification}")
+    lines = section.group(1).splitlines()
+    borders = [index for index, line in enumerate(lines) if re.fullmatch(r"=+( +=+)+", line)]
+    if len(borders) < 3:
+        raise Failure("no table in the Memories section")
+    spans = [match.start() for match in re.finditer(r"=+", lines[borders[0]])] + [None]
+
+    def cells(line):
+        return [line[start:end].strip() for start, end in zip(spans, spans[1:])]
+
+    header = cells(lines[borders[0] + 1])
+    build = dict(pair.split("=", 1) for pair in parameters.split())
+    chosen = {}
+    for line in lines[borders[1] + 1:borders[2]]:
+        row = dict(zip(header, cells(line)))
+        if not row.get("array") or "macros" not in row:
+            raise Failure(f"unparsed row of the Memories table: {line.strip()}")
+        if row["array"] not in chosen:
+            chosen[row["array"]] = None
+        if chosen[row["array"]] is None and build_matches(row.get("build", "every build"), build):
+            chosen[row["array"]] = row["macros"]
     expected = collections.Counter()
-    for count, macro in re.findall(r"(\d+) x (fake(?:ram|regfile)_\d+x\d+)", section.group(1)):
-        expected[macro] += int(count)
-    if not expected:
-        raise Failure("the Memories table lists no macro")
+    for array, macros in chosen.items():
+        if macros is None:
+            raise Failure(f"no row of the Memories table gives {array} for {parameters}")
+        counts = re.findall(r"(\d+) x (fake(?:ram|regfile)_\d+x\d+)", macros)
+        if not counts:
+            raise Failure(f"unparsed macros of {array} in the Memories table: {macros}")
+        for count, macro in counts:
+            expected[macro] += int(count)
     return expected
 
 
@@ -106,6 +145,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--specification", required=True)
     parser.add_argument("--units", required=True, help="instance=module pairs")
+    parser.add_argument("--parameters", default="", help="NAME=value pairs of the build")
     arguments = parser.parse_args()
 
     out = arguments.dir
@@ -124,7 +164,7 @@ def main():
         endpoints = read(f"{out}/endpoints.rpt")
         pin_loads = read(f"{out}/endpoints_pin_loads.rpt")
         groups = flop_groups(read(f"{out}/{arguments.top}.flat.v"))
-        expected = expected_macros(arguments.specification)
+        expected = expected_macros(arguments.specification, arguments.parameters)
     except Failure as error:
         print(f"synth summary: FAIL: {error}", file=sys.stderr)
         return 1
@@ -173,7 +213,7 @@ def main():
     emit("")
 
     # MACROS
-    emit("MACROS")
+    emit(f"MACROS (build: {arguments.parameters or 'no parameters set'})")
     found = collections.Counter(top_macros)
     for macro in sorted(set(expected) | set(found)):
         status = "ok" if expected[macro] == found[macro] else "MISMATCH"
