@@ -39,12 +39,13 @@ signal              dir  width  meaning
 clk                 in   1      clock of everything but the output side
 rst_n               in   1      synchronous reset of the clk side, active
                                 low, of any length, which also resets the
-                                display side
+                                display side's ends of the crossings
 display_clk         in   1      panel pixel clock, up to 250 MHz
 display_rst_n       in   1      synchronous reset of the display side, in
                                 display_clk, active low, of any length,
-                                which also resets the clk side's ends of
-                                the crossings and cuts a frame in flight
+                                shared with the stream's consumer, which
+                                also resets the clk side's ends of the
+                                crossings and cuts a frame in flight
 display_vsync       in   1      one-cycle pulse at frame start, in
                                 display_clk
 irq                 out  1      interrupt, level, active high, in clk
@@ -89,8 +90,10 @@ channels.
 - ``ARCACHE = 0011`` and ``ARPROT = 000``.
 - ``RRESP`` SLVERR (10) or DECERR (11) is an error. EXOKAY is treated as
   OKAY.
-- ``ARVALID`` is low at every clock edge with ``rst_n`` low, and a reset must not be
-  asserted while a burst is outstanding unless the memory is reset with it.
+- ``ARVALID`` is low at every clock edge with ``rst_n`` low. ``rst_n`` must
+  not be asserted while a burst is outstanding unless the memory is reset
+  with it. ``display_rst_n`` may come at any time, and reads in flight then
+  complete as usual.
 
 Video stream
 ~~~~~~~~~~~~
@@ -109,9 +112,12 @@ One pixel is carried per beat, in raster order. A complete frame is
 ``OUT_SIZE.HEIGHT`` lines of ``OUT_SIZE.WIDTH`` pixels, the first with
 ``TUSER``. A frame that was cut short ends early, and the next frame begins
 with ``TUSER``. The consumer resynchronizes on ``TUSER``. ``TVALID`` is low
-while the display side is in reset, which the lens corrector specification
-times for each reset under Clocks and resets, and once raised it stays high
-with its payload until ``TREADY``.
+while ``display_rst_n`` is low, which must reset the consumer too. Once
+raised, ``TVALID`` stays high with its payload until ``TREADY``, also across
+``rst_n``. A beat already presented when ``rst_n`` reaches the display side
+completes, and no new beat follows until a frame that starts after the
+reset. The lens corrector specification times ``TVALID`` around each reset
+under Clocks and resets.
 
 Registers
 ---------

@@ -27,7 +27,8 @@ Clocks and resets
 Two things cross between the clocks. ``display_vsync`` enters ``clk``
 through a toggle crossing, and pixels leave through an asynchronous FIFO of
 64 entries with Gray-coded pointers. Every synchronizer is an ``atw_sync``
-chain of two flops.
+chain of two flops. A vsync taken at a display edge raises the one-cycle
+vsync pulse on the clk side at the third clk edge after it.
 
 ``rst_n`` and ``display_rst_n`` are synchronous and active low. Either can
 be asserted alone in traffic, for any number of cycles, one included, and
@@ -44,6 +45,16 @@ neither leaves reset before both sides have seen it and both resets are
 released. A reset that comes while the acknowledge of an earlier request is
 still high starts a new handshake as soon as it falls.
 
+An end in reset takes no transfer and holds its synchronizers cleared, but
+it keeps what it sends across (its Gray pointer, and on the display side the
+vsync toggle) until the far end is in reset too. The jump to zero is not a
+Gray step, and a far end that still samples could see part of it or take
+the toggle's fall for a vsync. The side whose reset is asserted clears them
+once its request is acknowledged, and the other side as soon as it sees the
+request. Every end therefore leaves reset with its pointer at zero, the
+display end with its toggle at zero too, and the far end never samples the
+jump.
+
 For a reset asserted while both sides are out of reset and no handshake is
 under way, the handshake takes the steps below. "Own" edges belong to the
 clock of the asserted reset and "other" edges to the other clock. The n-th
@@ -54,23 +65,30 @@ it.
 ====  ==========================================  ==============================
 step  edge                                        event
 ====  ==========================================  ==============================
-A     first own edge with the reset low           own side in reset, request
-                                                  rises
-B     second other edge after A                   request seen, other side in
-                                                  reset from the next other edge
-C     second own edge after B                     acknowledge seen
+A     first own edge with the reset low           own ends in reset with their
+                                                  pointer and toggle kept,
+                                                  request rises
+B     second other edge after A                   request seen, other ends in
+                                                  reset from the next other
+                                                  edge, which clears their
+                                                  pointer and toggle
+C     second own edge after B                     acknowledge seen, own pointer
+                                                  and toggle cleared at the
+                                                  next own edge
 D     own edge after C, or the first own edge     request falls
       with the reset high if that is later
-E     second other edge after D                   request gone, other side out
+E     second other edge after D                   request gone, other ends out
                                                   of reset from the next other
                                                   edge
 F     second own edge after E                     acknowledge gone
-G     second own edge after F                     own crossing ends out of
-                                                  reset from this edge
+G     second own edge after F                     own ends out of reset from
+                                                  this edge
 ====  ==========================================  ==============================
 
-Only the output unit and the vsync crossing follow these steps, each end on
-its own side. The registers, the sequencer and the other units follow
+Only the ends of the output FIFO and of the vsync crossing follow these
+steps, each on its own side. The stream's output register (``TVALID`` and
+its payload) and the discard to start of frame follow ``display_rst_n``
+alone, and the registers, the sequencer and the other units follow
 ``rst_n`` alone. The ports behave as follows around each reset:
 
 ==================  =========================================================
@@ -84,40 +102,53 @@ its own side. The registers, the sequencer and the other units follow
                     the reset.
 ``RREADY``          low at every clk edge with ``rst_n`` low and at the
                     first edge with it high.
-``TVALID``          may stay high up to B with beats of the cut frame, which
-                    leave in order, and is low from B until a frame that
-                    starts after the reset presents its first pixel.
-``display_vsync``   ignored up to and including the first display edge after
-                    E, and taken from the second.
+``TVALID``          beats that were in the FIFO at A may still be loaded, in
+                    order, at display edges up to and including B. No beat
+                    is loaded after B until a frame that starts after the
+                    reset presents its first pixel. A beat shown at B+1
+                    stays high with its payload until ``TREADY`` takes it,
+                    because the consumer is not in reset.
+``display_vsync``   lost at every display edge from A up to and including E,
+                    and so is an earlier vsync whose pulse the clk side has
+                    not raised before A. Taken from E+1. Its pulse comes at
+                    the third clk edge after it, but not before the second
+                    clk edge after G.
 ==================  =========================================================
 
 ==================  =========================================================
 ``display_rst_n``   own clock ``display_clk``, other clock ``clk``
 ==================  =========================================================
-``TVALID``          low from the first display edge with ``display_rst_n``
-                    low until a frame that starts after the reset presents
-                    its first pixel, at a display edge after G at the
-                    earliest.
-``display_vsync``   ignored up to and including G, and taken from the next
-                    display edge.
+``TVALID``          low at every display edge with ``display_rst_n`` low,
+                    whatever ``TREADY`` does, since the consumer is reset
+                    with it. It stays low until a frame that starts after the
+                    reset presents its first pixel, which is loaded at the
+                    third display edge after G at the earliest, so it can be
+                    taken at the fourth.
+``display_vsync``   ignored at every display edge from A up to and including
+                    the one before G, and taken from G. A vsync taken before
+                    A is passed on if the clk side raises its pulse at B or
+                    earlier, and is lost otherwise.
 APB and AXI         not held. Reads in flight complete and are drained.
 ==================  =========================================================
 
 - ``display_rst_n`` alone cuts the frame in flight on the clk side, as a late
-  vsync does. While the clk side sees the display side's request (from the
-  clk edge after B to E), a running frame is cut and drained, and no frame
-  starts. A frame that a vsync taken before the reset starts after E writes
-  its pixels once the display side is out of reset, and the stream resumes
-  with the first frame that starts after the reset.
-- ``rst_n`` alone resets the whole clk side, configuration sets included,
-  and the stream stays idle (``TVALID`` low) until a frame starts after the
-  reset. A reset in the middle of an AXI burst leaves the slave waiting for
-  beats that never come, so ``rst_n`` is asserted in traffic only together
-  with the reset of the memory, or after an abort.
+  vsync does. The clk end of the crossings is in reset from B+1 to E. A
+  running frame is cut and drained then, what the FIFO holds is dropped,
+  and no frame starts. From E+1 a frame can start, for instance from a
+  vsync taken before the reset, and it writes into the FIFO at once. The
+  FIFO may fill while the display end is still in reset, and its pixels
+  leave from G as the table gives. The stream resumes with the first frame
+  that starts after the reset.
+- ``rst_n`` alone resets the whole clk side, configuration sets included.
+  The stream completes the beat it shows at B+1 and then stays idle until a
+  frame starts after the reset. Data of a read outstanding at ``rst_n``
+  would reach a master that no longer expects it, so ``rst_n`` is asserted
+  in traffic only together with the reset of the memory, or after an abort.
 - A reset asserted while a handshake is under way lengthens it or adds
   another one. The steps above then give no exact edges, but both ends of
-  every crossing are still in reset together and no port takes a transfer
-  while the logic behind it is in reset.
+  every crossing are still in reset together, a pointer or toggle is cleared
+  only while the far end is in reset, and no port takes a transfer while the
+  logic behind it is in reset.
 
 Units and data flow
 -------------------
@@ -184,11 +215,13 @@ Frame sequencing
 
 A frame starts three cycles after the synchronized vsync, once any due set
 has become active, when ``CTRL.ENABLE`` is set, a set has been applied since
-``rst_n`` and the clk side sees no reset request of the display side. The
-sequencer clears the cache directory (the source buffer may change between
-frames) and signals
-the start to the mesh unit, which fetches mesh rows 0 and 1, and then scans
-the output pixels in raster order. Each scanned pixel carries start of frame
+``rst_n`` and the clk end of the crossings is out of reset. The display end
+may still be in reset (after ``display_rst_n``, up to G of its handshake).
+The frame then fills the output FIFO, and its pixels leave once the display
+end is out of reset. The sequencer clears the cache directory (the source
+buffer may change between frames) and signals the start to the mesh unit,
+which fetches mesh rows 0 and 1, and then scans the output pixels in raster
+order. Each scanned pixel carries start of frame
 on ``(0, 0)``, end of line on ``x = W - 1`` and end of frame on the last
 pixel. The scan is held by back-pressure from the pipeline and the output
 FIFO, so in normal operation the block runs a few hundred pixels ahead of
@@ -203,8 +236,9 @@ stops, the pipeline drains (below), FRAMES_LATE counts it, LATE_FRAME is
 raised and LAST_FRAME shows LATE. The next frame starts when the drain ends,
 after the configuration switch.
 
-On the display side every ``display_vsync`` makes ``atw_ldc_out`` discard
-FIFO entries until it reaches one with start of frame, which it presents.
+On the display side every ``display_vsync`` taken with ``display_rst_n``
+high makes ``atw_ldc_out`` discard FIFO entries until it reaches one with
+start of frame, which it presents.
 A beat already presented on ``TVALID`` completes first, as the stream's
 rules require. The stream therefore carries whole frames, or frames cut
 short, each beginning with ``TUSER``. In normal operation the FIFO is empty

@@ -6,11 +6,13 @@ module atw_ldc_async_fifo #(
 ) (
     input  wire             write_clk,
     input  wire             write_rst_n,
+    input  wire             write_clear,
     input  wire             s_valid,
     output wire             s_ready,
     input  wire [WIDTH-1:0] s_data,
     input  wire             read_clk,
     input  wire             read_rst_n,
+    input  wire             read_clear,
     output wire             m_valid,
     input  wire             m_ready,
     output wire [WIDTH-1:0] m_data
@@ -30,10 +32,6 @@ module atw_ldc_async_fifo #(
   reg [WIDTH-1:0] storage[0:DEPTH-1];
 
   // POINTERS
-  reg write_running_reg;
-  reg read_running_reg;
-  wire write_running_sync;
-  wire read_running_sync;
   reg [POINTER_W-1:0] write_binary_reg;
   reg [POINTER_W-1:0] write_gray_reg;
   reg full_reg;
@@ -54,22 +52,20 @@ module atw_ldc_async_fifo #(
     ~read_gray_sync[POINTER_W-1:POINTER_W-2], read_gray_sync[POINTER_W-3:0]
   };
 
-  // Each side raises a running bit beside its Gray pointer. In reset the
-  // running bit falls first and the pointer clears a cycle later, so the
-  // other side always sees the end stop before it can see the pointer jump.
+  // An end in reset stops but keeps its pointer, because a jump to zero is not a Gray step and
+  // the other end could sample a mix of old and new bits. The pointer clears under write_clear,
+  // which comes only while the other end's synchronizers are held in reset.
   always @(posedge write_clk) begin
     if (!write_rst_n) begin
-      write_running_reg <= 1'b0;
-      full_reg          <= 1'b1;
-      if (!write_running_reg) begin
+      full_reg <= 1'b1;
+      if (write_clear) begin
         write_binary_reg <= {POINTER_W{1'b0}};
         write_gray_reg   <= {POINTER_W{1'b0}};
       end
     end else begin
-      write_running_reg <= 1'b1;
-      write_binary_reg  <= write_binary_next;
-      write_gray_reg    <= write_gray_next;
-      full_reg          <= (write_gray_next == full_gray);
+      write_binary_reg <= write_binary_next;
+      write_gray_reg   <= write_gray_next;
+      full_reg         <= (write_gray_next == full_gray);
     end
   end
 
@@ -93,15 +89,6 @@ module atw_ldc_async_fifo #(
     end
   endgenerate
 
-  atw_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_read_running_sync (
-      .clk     (write_clk),
-      .rst_n   (write_rst_n),
-      .data_in (read_running_reg),
-      .data_out(read_running_sync)
-  );
-
   // READ DOMAIN
   wire                 pop = m_valid && m_ready;
   wire [POINTER_W-1:0] read_binary_next = read_binary_reg + {{ADDRESS_W{1'b0}}, pop};
@@ -109,17 +96,15 @@ module atw_ldc_async_fifo #(
 
   always @(posedge read_clk) begin
     if (!read_rst_n) begin
-      read_running_reg <= 1'b0;
-      empty_reg        <= 1'b1;
-      if (!read_running_reg) begin
+      empty_reg <= 1'b1;
+      if (read_clear) begin
         read_binary_reg <= {POINTER_W{1'b0}};
         read_gray_reg   <= {POINTER_W{1'b0}};
       end
     end else begin
-      read_running_reg <= 1'b1;
-      read_binary_reg  <= read_binary_next;
-      read_gray_reg    <= read_gray_next;
-      empty_reg        <= (read_gray_next == write_gray_sync);
+      read_binary_reg <= read_binary_next;
+      read_gray_reg   <= read_gray_next;
+      empty_reg       <= (read_gray_next == write_gray_sync);
     end
   end
 
@@ -136,20 +121,11 @@ module atw_ldc_async_fifo #(
     end
   endgenerate
 
-  atw_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_write_running_sync (
-      .clk     (read_clk),
-      .rst_n   (read_rst_n),
-      .data_in (write_running_reg),
-      .data_out(write_running_sync)
-  );
-
   // OUTPUTS
   // Both handshakes are gated by the reset itself, so neither end takes a
-  // transfer in the first reset cycle, before full and empty have cleared.
-  assign s_ready = write_rst_n && read_running_sync && !full_reg;
-  assign m_valid = read_rst_n && write_running_sync && !empty_reg;
+  // transfer at its first edge in reset, before full and empty are set.
+  assign s_ready = write_rst_n && !full_reg;
+  assign m_valid = read_rst_n && !empty_reg;
   assign m_data  = storage[read_binary_reg[ADDRESS_W-1:0]];
 
 endmodule

@@ -2,10 +2,12 @@
 `include "atw_ldc_defines.vh"
 
 module atw_ldc_out #(
+    parameter DEPTH       = 64,  // FIFO entries, a power of two
     parameter SYNC_STAGES = 2
 ) (
     input  wire                      clk,
-    input  wire                      rst_n,
+    input  wire                      fifo_rst_n,
+    input  wire                      fifo_clear,
     input  wire                      flush,
     input  wire                      pixel_valid,
     output wire                      pixel_ready,
@@ -16,6 +18,8 @@ module atw_ldc_out #(
     output wire                      out_frame_end,
     input  wire                      display_clk,
     input  wire                      display_rst_n,
+    input  wire                      display_fifo_rst_n,
+    input  wire                      display_fifo_clear,
     input  wire                      display_vsync,
     output wire                      m_axis_video_tvalid,
     input  wire                      m_axis_video_tready,
@@ -28,7 +32,6 @@ module atw_ldc_out #(
   localparam ENTRY_W = RGB_W + 2;
   localparam ENTRY_SOF = RGB_W;
   localparam ENTRY_EOL = RGB_W + 1;
-  localparam DEPTH = 64;
 
   // WRITE SIDE
   // Pixels go straight into the FIFO, so the write side never holds one.
@@ -39,7 +42,7 @@ module atw_ldc_out #(
   reg                frame_end_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!fifo_rst_n) begin
       frame_end_reg <= 1'b0;
     end else begin
       frame_end_reg <= write_taken && pixel_eof;
@@ -57,12 +60,14 @@ module atw_ldc_out #(
       .SYNC_STAGES(SYNC_STAGES)
   ) u_fifo (
       .write_clk  (clk),
-      .write_rst_n(rst_n),
+      .write_rst_n(fifo_rst_n),
+      .write_clear(fifo_clear),
       .s_valid    (write_valid),
       .s_ready    (write_ready),
       .s_data     (write_entry),
       .read_clk   (display_clk),
-      .read_rst_n (display_rst_n),
+      .read_rst_n (display_fifo_rst_n),
+      .read_clear (display_fifo_clear),
       .m_valid    (head_valid),
       .m_ready    (head_ready),
       .m_data     (head_entry)
@@ -93,6 +98,9 @@ module atw_ldc_out #(
     end
   end
 
+  // The stream follows display_rst_n alone. A reset of the FIFO's read end that comes from rst_n
+  // only stops new loads, and a beat already presented waits for TREADY, because the consumer
+  // is not in reset.
   always @(posedge display_clk) begin
     if (!display_rst_n) begin
       tvalid_reg  <= 1'b0;
@@ -113,7 +121,7 @@ module atw_ldc_out #(
 
   // OUTPUTS
   // Under flush every pixel is taken and dropped, whatever the FIFO level.
-  assign pixel_ready         = rst_n && (flush || write_ready);
+  assign pixel_ready         = fifo_rst_n && (flush || write_ready);
   assign out_frame_end       = frame_end_reg;
   assign m_axis_video_tvalid = display_rst_n && tvalid_reg;
   assign m_axis_video_tdata  = tdata_reg;

@@ -7,7 +7,9 @@ module atw_ldc_reset_bridge #(
     input  wire display_clk,
     input  wire display_rst_n,
     output wire clk_pair_rst_n,
+    output wire clk_pair_clear,
     output wire display_pair_rst_n,
+    output wire display_pair_clear,
     output wire display_reset_active
 );
 
@@ -98,10 +100,15 @@ module atw_ldc_reset_bridge #(
   );
 
   // OUTPUTS
+  // An end in reset keeps what it sends across until the far end's synchronizers are held in
+  // reset too, which is the case once its own request is acknowledged or while it sees the other
+  // side's request. Only then may it clear them, so the far end never samples the jump to zero.
   assign clk_pair_rst_n = rst_n && !clk_owed_reg && !clk_request_reg && !clk_returning_reg &&
       !display_request_seen;
   assign display_pair_rst_n = display_rst_n && !display_owed_reg && !display_request_reg &&
       !display_returning_reg && !clk_request_seen;
+  assign clk_pair_clear = (clk_request_reg && clk_request_ack) || display_request_seen;
+  assign display_pair_clear = (display_request_reg && display_request_ack) || clk_request_seen;
   assign display_reset_active = display_request_seen;
 
 endmodule

@@ -59,10 +59,13 @@ module atw_ldc_top #(
   localparam POS3_W = `ATW_LDC_CHANNELS * `ATW_LDC_POS_W;
   localparam FRAC3_W = `ATW_LDC_CHANNELS * `ATW_LDC_FRAC_W;
   localparam QUAD3_W = `ATW_LDC_CHANNELS * `ATW_LDC_QUAD_W;
+  localparam OUT_FIFO_DEPTH = 64;
 
   // RESETS
   wire                                 clk_pair_rst_n;
+  wire                                 clk_pair_clear;
   wire                                 display_pair_rst_n;
+  wire                                 display_pair_clear;
   wire                                 display_reset_active;
   wire                                 unit_rst_n;
 
@@ -178,7 +181,9 @@ module atw_ldc_top #(
       .display_clk         (display_clk),
       .display_rst_n       (display_rst_n),
       .clk_pair_rst_n      (clk_pair_rst_n),
+      .clk_pair_clear      (clk_pair_clear),
       .display_pair_rst_n  (display_pair_rst_n),
+      .display_pair_clear  (display_pair_clear),
       .display_reset_active(display_reset_active)
   );
 
@@ -186,6 +191,7 @@ module atw_ldc_top #(
   atw_ldc_vsync_sync u_vsync_sync (
       .display_clk  (display_clk),
       .display_rst_n(display_pair_rst_n),
+      .display_clear(display_pair_clear),
       .display_vsync(display_vsync),
       .clk          (clk),
       .rst_n        (clk_pair_rst_n),
@@ -442,9 +448,12 @@ module atw_ldc_top #(
   );
 
   // OUTPUT STREAM
-  atw_ldc_out u_out (
+  atw_ldc_out #(
+      .DEPTH(OUT_FIFO_DEPTH)
+  ) u_out (
       .clk                (clk),
-      .rst_n              (clk_pair_rst_n),
+      .fifo_rst_n         (clk_pair_rst_n),
+      .fifo_clear         (clk_pair_clear),
       .flush              (flush),
       .pixel_valid        (pixel_valid),
       .pixel_ready        (pixel_ready),
@@ -454,7 +463,9 @@ module atw_ldc_top #(
       .pixel_eof          (pixel_eof),
       .out_frame_end      (out_frame_end),
       .display_clk        (display_clk),
-      .display_rst_n      (display_pair_rst_n),
+      .display_rst_n      (display_rst_n),
+      .display_fifo_rst_n (display_pair_rst_n),
+      .display_fifo_clear (display_pair_clear),
       .display_vsync      (display_vsync),
       .m_axis_video_tvalid(m_axis_video_tvalid),
       .m_axis_video_tready(m_axis_video_tready),

@@ -4,6 +4,7 @@ module atw_ldc_vsync_sync #(
 ) (
     input  wire display_clk,
     input  wire display_rst_n,
+    input  wire display_clear,
     input  wire display_vsync,
     input  wire clk,
     input  wire rst_n,
@@ -11,30 +12,23 @@ module atw_ldc_vsync_sync #(
 );
 
   // DISPLAY DOMAIN
-  reg running_reg;  // display side out of reset
   reg toggle_reg;
 
-  // The running bit falls in the first reset cycle and the toggle clears only
-  // in the second, so the clk side never sees the toggle move while running
-  // still reads high. A vsync in the first cycle after reset is ignored for
-  // the same reason.
+  // In reset the toggle keeps its value and takes no vsync. It clears under display_clear, which
+  // comes only while the clk side's synchronizer is held in reset, so the fall is never taken
+  // for a vsync.
   always @(posedge display_clk) begin
     if (!display_rst_n) begin
-      running_reg <= 1'b0;
-      if (!running_reg) begin
+      if (display_clear) begin
         toggle_reg <= 1'b0;
       end
-    end else begin
-      running_reg <= 1'b1;
-      if (running_reg && display_vsync) begin
-        toggle_reg <= !toggle_reg;
-      end
+    end else if (display_vsync) begin
+      toggle_reg <= !toggle_reg;
     end
   end
 
   // CLK DOMAIN
   wire toggle_sync;
-  wire running_sync;
   reg  toggle_last_reg;
   reg  vsync_pulse_reg;
 
@@ -49,25 +43,15 @@ module atw_ldc_vsync_sync #(
       .data_out(toggle_sync)
   );
 
-  atw_sync #(
-      .STAGES(SYNC_STAGES)
-  ) u_running_sync (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .data_in (running_reg),
-      .data_out(running_sync)
-  );
-
-  // The chains restart from zero after reset. The reset bridge never lets
-  // this side leave reset before the display side has cleared its toggle, so
-  // a toggle seen high after reset is a vsync taken since, and it is passed on.
+  // The chain restarts from zero after reset. The display side clears its toggle before either
+  // end leaves reset, so a toggle seen high afterwards is a vsync taken since, and it is passed on.
   always @(posedge clk) begin
     if (!rst_n) begin
       toggle_last_reg <= 1'b0;
       vsync_pulse_reg <= 1'b0;
     end else begin
       toggle_last_reg <= toggle_sync;
-      vsync_pulse_reg <= running_sync && toggled;
+      vsync_pulse_reg <= toggled;
     end
   end
 

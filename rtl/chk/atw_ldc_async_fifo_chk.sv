@@ -5,21 +5,20 @@ module atw_ldc_async_fifo_chk #(
 ) (
     input logic                       write_clk,
     input logic                       write_rst_n,
+    input logic                       write_clear,
     input logic                       s_valid,
     input logic                       s_ready,
     input logic [          WIDTH-1:0] s_data,
     input logic                       read_clk,
     input logic                       read_rst_n,
+    input logic                       read_clear,
     input logic                       m_valid,
     input logic                       m_ready,
     input logic [          WIDTH-1:0] m_data,
     input logic [$clog2(DEPTH+1)-1:0] write_binary_reg,
     input logic [$clog2(DEPTH+1)-1:0] write_gray_reg,
     input logic [$clog2(DEPTH+1)-1:0] read_binary_reg,
-    input logic [$clog2(DEPTH+1)-1:0] read_gray_reg,
-    input logic                       write_running_reg,
-    input logic                       read_running_reg,
-    input logic                       write_running_sync
+    input logic [$clog2(DEPTH+1)-1:0] read_gray_reg
 );
 
   localparam int POINTER_W = $clog2(DEPTH) + 1;
@@ -32,7 +31,7 @@ module atw_ldc_async_fifo_chk #(
 
   assign push         = s_valid && s_ready;
   assign pop          = m_valid && m_ready;
-  assign both_running = write_running_reg && read_running_reg;
+  assign both_running = write_rst_n && read_rst_n;
   assign occupancy    = write_binary_reg - read_binary_reg;
 
   // OCCUPANCY
@@ -61,20 +60,24 @@ module atw_ldc_async_fifo_chk #(
   /* verilator lint_off PROCASSINIT */
   logic                       write_stopped_reg = 1'b0;
   logic                       read_stopped_reg = 1'b0;
+  logic                       write_clear_reg = 1'b0;
+  logic                       read_clear_reg = 1'b0;
   /* verilator lint_on PROCASSINIT */
   logic                       head_wait_reg;
   logic [          WIDTH-1:0] head_data_reg;
 
   always_ff @(posedge write_clk) begin
     write_gray_prev_reg <= write_gray_reg;
-    write_stopped_reg   <= !write_running_reg;
+    write_stopped_reg   <= !write_rst_n;
+    write_clear_reg     <= write_clear;
   end
 
   always_ff @(posedge read_clk) begin
     read_gray_prev_reg <= read_gray_reg;
-    read_stopped_reg   <= !read_running_reg;
+    read_stopped_reg   <= !read_rst_n;
+    read_clear_reg     <= read_clear;
     head_data_reg      <= m_data;
-    if (!read_rst_n || !write_running_sync) begin
+    if (!read_rst_n) begin
       head_wait_reg <= 1'b0;
     end else begin
       head_wait_reg <= m_valid && !m_ready;
@@ -105,12 +108,12 @@ module atw_ldc_async_fifo_chk #(
   // A pointer may only jump back to zero once its running bit is already low.
   a_write_pointer_clears_stopped :
   assert property (@(posedge write_clk) write_gray_reg != write_gray_prev_reg && write_stopped_reg
-      |-> write_gray_reg == '0)
+      |-> write_clear_reg && write_gray_reg == '0)
   else $error("atw_ldc_async_fifo: write pointer moved while stopped");
 
   a_read_pointer_clears_stopped :
   assert property (@(posedge read_clk) read_gray_reg != read_gray_prev_reg && read_stopped_reg
-      |-> read_gray_reg == '0)
+      |-> read_clear_reg && read_gray_reg == '0)
   else $error("atw_ldc_async_fifo: read pointer moved while stopped");
 
   // RESET
@@ -139,14 +142,14 @@ module atw_ldc_async_fifo_chk #(
   // HANDSHAKES
   // The head may drop without a read only when the write side stops.
   a_output_held :
-  assert property (@(posedge read_clk) disable iff (!read_rst_n || !write_running_sync)
+  assert property (@(posedge read_clk) disable iff (!read_rst_n)
       head_wait_reg |-> m_valid && m_data == head_data_reg)
   else $error("atw_ldc_async_fifo: head dropped or changed before it was read");
 
   // COVERAGE
   c_full :
   cover property (@(posedge write_clk) disable iff (!write_rst_n) s_valid && !s_ready &&
-      read_running_reg);
+      read_rst_n);
 
   c_empty_after_traffic :
   cover property (@(posedge read_clk) disable iff (!read_rst_n) pop ##1 !m_valid);
@@ -159,19 +162,18 @@ bind atw_ldc_async_fifo atw_ldc_async_fifo_chk #(
 ) u_atw_ldc_async_fifo_chk (
     .write_clk         (write_clk),
     .write_rst_n       (write_rst_n),
+    .write_clear       (write_clear),
     .s_valid           (s_valid),
     .s_ready           (s_ready),
     .s_data            (s_data),
     .read_clk          (read_clk),
     .read_rst_n        (read_rst_n),
+    .read_clear        (read_clear),
     .m_valid           (m_valid),
     .m_ready           (m_ready),
     .m_data            (m_data),
     .write_binary_reg  (write_binary_reg),
     .write_gray_reg    (write_gray_reg),
     .read_binary_reg   (read_binary_reg),
-    .read_gray_reg     (read_gray_reg),
-    .write_running_reg (write_running_reg),
-    .read_running_reg  (read_running_reg),
-    .write_running_sync(write_running_sync)
+    .read_gray_reg     (read_gray_reg)
 );

@@ -2,7 +2,8 @@
 `include "atw_ldc_defines.vh"
 
 module atw_ldc_top_links_chk #(
-    parameter int MAX_READ_BURSTS = 32
+    parameter int MAX_READ_BURSTS = 32,
+    parameter int POINTER_W       = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,11 @@ module atw_ldc_top_links_chk #(
     input logic display_request,
     input logic display_request_seen,
     input logic display_request_ack,
+
+    // What the crossing ends send across
+    input logic [POINTER_W-1:0] write_gray,
+    input logic [POINTER_W-1:0] read_gray,
+    input logic                 toggle,
 
     // Scan
     input logic                        scan_valid,
@@ -207,6 +213,30 @@ module atw_ldc_top_links_chk #(
       clk_reset_seen_reg)
   else $error("atw_ldc_top: display side left reset with no clk reset since it entered");
 
+  // FREEZE
+  // From the first edge of its reset until its request is acknowledged, an end keeps the
+  // pointer and toggle it sends across. It may clear them earlier only while it sees the other
+  // side's request, whose end then holds its synchronizers in reset already.
+  a_clk_end_frozen :
+  assert property (@(posedge clk) !clk_pair_rst_n && !(clk_request && clk_request_ack) &&
+      !display_request_seen |=> $stable(
+      write_gray
+  ))
+  else $error("atw_ldc_top: write pointer moved in reset before the acknowledge");
+
+  a_display_end_frozen :
+  assert property (@(posedge display_clk) !display_pair_rst_n &&
+      !(display_request && display_request_ack) && !clk_request_seen |=> $stable(
+      {read_gray, toggle}
+  ))
+  else $error("atw_ldc_top: read pointer or vsync toggle moved in reset before the acknowledge");
+
+  c_clk_end_frozen_with_entries :
+  cover property (@(posedge clk) !rst_n && !clk_request_ack && write_gray != '0);
+
+  c_display_end_frozen_with_toggle :
+  cover property (@(posedge display_clk) !display_rst_n && !display_request_ack && toggle);
+
   // HELD PAYLOADS
   // A flush may drop what is presented, so it turns the checks off.
   a_scan_held :
@@ -287,7 +317,8 @@ module atw_ldc_top_links_chk #(
 endmodule
 
 bind atw_ldc_top atw_ldc_top_links_chk #(
-    .MAX_READ_BURSTS(MAX_READ_BURSTS)
+    .MAX_READ_BURSTS(MAX_READ_BURSTS),
+    .POINTER_W      ($clog2(OUT_FIFO_DEPTH) + 1)
 ) u_top_links_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -303,6 +334,9 @@ bind atw_ldc_top atw_ldc_top_links_chk #(
     .display_request     (u_reset_bridge.display_request_reg),
     .display_request_seen(u_reset_bridge.display_request_seen),
     .display_request_ack (u_reset_bridge.display_request_ack),
+    .write_gray          (u_out.u_fifo.write_gray_reg),
+    .read_gray           (u_out.u_fifo.read_gray_reg),
+    .toggle              (u_vsync_sync.toggle_reg),
     .scan_valid          (scan_valid),
     .scan_ready          (scan_ready),
     .scan_x              (scan_x),

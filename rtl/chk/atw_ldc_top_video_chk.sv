@@ -21,15 +21,19 @@ module atw_ldc_top_video_chk (
 
   // RESET
   a_tvalid_low_in_reset :
-  assert property (@(posedge display_clk) !display_rst_n || !display_pair_rst_n |=>
-      !m_axis_video_tvalid)
+  assert property (@(posedge display_clk) !display_rst_n |-> !m_axis_video_tvalid)
   else $error("atw_ldc_top: TVALID high in display reset");
+
+  a_no_new_beat_in_fifo_reset :
+  assert property (@(posedge display_clk) !display_pair_rst_n &&
+      !(m_axis_video_tvalid && !m_axis_video_tready) |=> !m_axis_video_tvalid)
+  else $error("atw_ldc_top: beat raised with the FIFO's read end in reset");
 
   // VIDEO STREAM HANDSHAKE
   // One $stable of the whole payload, which the simulator runs several times faster than one per
   // signal.
   a_video_held :
-  assert property (@(posedge display_clk) disable iff (!display_pair_rst_n) m_axis_video_tvalid
+  assert property (@(posedge display_clk) disable iff (!display_rst_n) m_axis_video_tvalid
       && !m_axis_video_tready |=> m_axis_video_tvalid
       && $stable(
       {m_axis_video_tdata, m_axis_video_tuser, m_axis_video_tlast}
@@ -60,7 +64,7 @@ module atw_ldc_top_video_chk (
   assign line_end = x == width - 1'b1;
 
   always_ff @(posedge display_clk) begin
-    if (!display_pair_rst_n) begin
+    if (!display_rst_n) begin
       in_frame_reg   <= 1'b0;
       vsync_seen_reg <= 1'b0;
       x_reg          <= '0;
@@ -68,8 +72,8 @@ module atw_ldc_top_video_chk (
       width_reg      <= '0;
       height_reg     <= '0;
     end else begin
-      if (beat && m_axis_video_tuser) vsync_seen_reg <= display_vsync;
-      else if (display_vsync) vsync_seen_reg <= 1'b1;
+      if (beat && m_axis_video_tuser) vsync_seen_reg <= display_vsync || !display_pair_rst_n;
+      else if (display_vsync || !display_pair_rst_n) vsync_seen_reg <= 1'b1;
       if (beat) begin
         width_reg  <= width;
         height_reg <= height;
@@ -87,12 +91,12 @@ module atw_ldc_top_video_chk (
   end
 
   a_frame_starts_with_tuser :
-  assert property (@(posedge display_clk) disable iff (!display_pair_rst_n) beat && !in_frame_reg
+  assert property (@(posedge display_clk) disable iff (!display_rst_n) beat && !in_frame_reg
       |-> m_axis_video_tuser)
   else $error("atw_ldc_top: first pixel of a frame without TUSER");
 
   a_tuser_cuts_only_after_vsync :
-  assert property (@(posedge display_clk) disable iff (!display_pair_rst_n) beat
+  assert property (@(posedge display_clk) disable iff (!display_rst_n) beat
       && m_axis_video_tuser && in_frame_reg |-> vsync_seen_reg)
   else
     $error(
@@ -100,7 +104,7 @@ module atw_ldc_top_video_chk (
     );
 
   a_tlast_every_line :
-  assert property (@(posedge display_clk) disable iff (!display_pair_rst_n) beat
+  assert property (@(posedge display_clk) disable iff (!display_rst_n) beat
       |-> m_axis_video_tlast == line_end)
   else
     $error("atw_ldc_top: TLAST %0d at pixel %0d of a %0d-pixel line", m_axis_video_tlast, x, width);

@@ -4,46 +4,72 @@ module atw_ldc_vsync_sync_chk #(
 ) (
     input logic display_clk,
     input logic display_rst_n,
+    input logic display_clear,
     input logic display_vsync,
     input logic clk,
     input logic rst_n,
     input logic vsync_pulse,
-    input logic toggle_reg,
-    input logic running_reg
+    input logic toggle_reg
 );
 
   localparam int MAX_LATENCY = SYNC_STAGES + 1;  // clk samples after the first that saw the toggle
   localparam int AGE_LIMIT = MAX_LATENCY + 2;
 
   // DISPLAY SIDE
-  // Copies of the last display_clk sample. The stopped flag starts low so that the first
-  // edge, which has no earlier sample, checks nothing.
+  // Copies of the last display_clk sample
   logic display_rst_n_reg;
   logic toggle_prev_reg;
-  logic vsync_allowed_reg;  // running bit and vsync together
-  /* verilator lint_off PROCASSINIT */
-  logic stopped_reg = 1'b0;  // display reset with the running bit low
-  /* verilator lint_on PROCASSINIT */
+  logic vsync_prev_reg;
 
   always_ff @(posedge display_clk) begin
     display_rst_n_reg <= display_rst_n;
     toggle_prev_reg   <= toggle_reg;
-    vsync_allowed_reg <= running_reg && display_vsync;
-    stopped_reg       <= !display_rst_n && !running_reg;
+    vsync_prev_reg    <= display_vsync;
   end
-
-  a_stopped_in_reset :
-  assert property (@(posedge display_clk) !display_rst_n |=> !running_reg)
-  else $error("atw_ldc_vsync_sync: running bit high after display reset");
 
   a_toggle_on_vsync_only :
   assert property (@(posedge display_clk) disable iff (!display_rst_n) display_rst_n_reg &&
-      toggle_reg != toggle_prev_reg |-> vsync_allowed_reg)
+      toggle_reg != toggle_prev_reg |-> vsync_prev_reg)
   else $error("atw_ldc_vsync_sync: toggle moved without a vsync");
 
-  a_toggle_clears_stopped :
-  assert property (@(posedge display_clk) stopped_reg |-> !toggle_reg)
+  a_toggle_kept_in_reset :
+  assert property (@(posedge display_clk) !display_rst_n && !display_clear |=> $stable(toggle_reg))
+  else $error("atw_ldc_vsync_sync: toggle moved in reset before the clear");
+
+  a_toggle_cleared :
+  assert property (@(posedge display_clk) !display_rst_n && display_clear |=> !toggle_reg)
   else $error("atw_ldc_vsync_sync: toggle not cleared in reset");
+
+  // TOGGLE CLEARS
+  // The toggle may fall in reset only when the first clk edge after the fall finds the clk side
+  // in reset, whose chain then drops what it held, or the clk side would take the fall for a
+  // vsync. Each domain numbers its edges. A fall is found one display edge late from the last
+  // copy and remembered by the number of its edge, and a fall at the last display edge is found
+  // from the copy alone.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned display_edges_reg = 0;
+  int unsigned display_edges_seen_reg = 0;  // display edges before the last clk edge
+  int unsigned toggle_clear_edge_reg = 0;
+  /* verilator lint_on PROCASSINIT */
+  logic toggle_clear_last;  // at the last display edge
+
+  assign toggle_clear_last = !display_rst_n_reg && toggle_reg != toggle_prev_reg;
+
+  always_ff @(posedge display_clk) begin
+    display_edges_reg <= display_edges_reg + 1;
+    if (toggle_clear_last) begin
+      toggle_clear_edge_reg <= display_edges_reg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    display_edges_seen_reg <= display_edges_reg;
+  end
+
+  a_toggle_clear_unseen :
+  assert property (@(posedge clk) rst_n |-> toggle_clear_edge_reg <= display_edges_seen_reg &&
+      !(toggle_clear_last && display_edges_reg > display_edges_seen_reg))
+  else $error("atw_ldc_vsync_sync: clk side out of reset at the first edge after a toggle clear");
 
   // CLK SIDE
   a_no_pulse_after_reset :
@@ -74,9 +100,9 @@ module atw_ldc_vsync_sync_chk #(
 
   // CROSSING EVENTS
   // The display flops are sampled on clk edges here. A crossing event is a
-  // toggle change seen with the running bit high. The clk side's last toggle
-  // reads 0 in reset, so a toggle already high at the release is an event too.
-  // Every pulse must follow an event within the latency, at most one pulse per
+  // toggle change seen out of reset. The clk side's last toggle reads 0 in
+  // reset, so a toggle already high at the release is an event too. Every
+  // pulse must follow an event within the latency, at most one pulse per
   // event, and every event must give its pulse.
   logic toggle_seen_reg;
   logic clk_rst_n_reg;
@@ -84,7 +110,7 @@ module atw_ldc_vsync_sync_chk #(
   int unsigned event_age;
   int unsigned pulses_since_event;
 
-  assign event_now = (toggle_reg != toggle_seen_reg) && running_reg;
+  assign event_now = toggle_reg != toggle_seen_reg;
 
   always_ff @(posedge clk) begin
     toggle_seen_reg <= rst_n ? toggle_reg : 1'b0;
@@ -138,10 +164,10 @@ bind atw_ldc_vsync_sync atw_ldc_vsync_sync_chk #(
 ) u_atw_ldc_vsync_sync_chk (
     .display_clk  (display_clk),
     .display_rst_n(display_rst_n),
+    .display_clear(display_clear),
     .display_vsync(display_vsync),
     .clk          (clk),
     .rst_n        (rst_n),
     .vsync_pulse  (vsync_pulse),
-    .toggle_reg   (toggle_reg),
-    .running_reg  (running_reg)
+    .toggle_reg   (toggle_reg)
 );
