@@ -80,17 +80,20 @@ fi
 
 # MUTATION
 # The old text must be on its line. A line that moved with an edit above it is taken at the
-# nearest place where its text occurs, and without one the row is gone.
+# nearest place where its text occurs, and without one the row is gone. Runs of blanks compare
+# as one, so that a new alignment by the formatter leaves the row in place.
 if [ -n "$file" ]; then
   target=$dir/$file
   if [ ! -f "$target" ]; then
     finish GONE "$file no longer exists"
   fi
-  current=$(sed -n "${line}p" "$target" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+  old=$(printf '%s\n' "$old" | sed -e 's/[[:space:]][[:space:]]*/ /g')
+  current=$(sed -n "${line}p" "$target" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' \
+    -e 's/[[:space:]][[:space:]]*/ /g')
   where=$line
   if [ "$current" != "$old" ]; then
     where=$(OLD_TEXT="$old" awk -v line="$line" '
-      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); gsub(/[ \t]+/, " ", text) }
       text == ENVIRON["OLD_TEXT"] {
         distance = NR > line ? NR - line : line - NR
         if (best == "" || distance < best) { best = distance; where = NR }
