@@ -51,8 +51,8 @@ cp -L "$netlist" "$work/in/netlist.v"
 cp -rL "$proof_dir/stages" "$work/in/stages"
 
 # JOB
-# Two clocks need control_rule off, which leaves glitches and the display crossing to the
-# crossing's own checks.
+# Two clocks need control_rule off, which leaves glitches and the clock crossings to the
+# crossings' own checks.
 {
   echo "input_paths:"
   echo "  - ['in/reference.v', 'in/reference.v.boxes']"

@@ -6,6 +6,7 @@ synth_dir=$2
 layout_dir=$3
 outdir=$4
 macro_names=$5
+base_sdc=$6
 
 cores=${PNR_CORES:-4}
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}"
@@ -19,7 +20,7 @@ logs=$work/logs/asap7/$top/base
 netlist=$synth_dir/$top.v
 
 if [ ! -s "$netlist" ]; then
-  echo "pnr: FAIL, no netlist at $netlist (make synth writes it)" >&2
+  echo "pnr: FAIL, no netlist at $netlist (synthesis writes it)" >&2
   exit 1
 fi
 
@@ -29,7 +30,12 @@ rm -f "$outdir/$top".{v,def,sdc,spef,odb,gds}
 # INPUTS
 # make gets the netlist and SDC with -o, so it never sees them change. A changed netlist,
 # constraint, setting or hook therefore clears the results here, and the flow starts over.
-inputs=("$netlist" "$layout_dir/../constraints.sdc" "$layout_dir"/*.sdc "$layout_dir"/*.mk "$layout_dir"/*.tcl)
+# Hooks that the settings take from another folder count as inputs too.
+hooks=$(grep -o '\$(DESIGN_DIR)/[^ ]*\.tcl' "$layout_dir/config.mk" | sed "s|^\$(DESIGN_DIR)|$layout_dir|" | sort -u)
+inputs=("$netlist" "$base_sdc" "$layout_dir"/*.sdc "$layout_dir"/*.mk $hooks)
+for file in "${inputs[@]}"; do
+  [ -r "$file" ] || { echo "pnr: FAIL, missing input $file" >&2; exit 1; }
+done
 stamp=$(cat "${inputs[@]}" | sha1sum | cut -d ' ' -f 1)
 if [ "$(cat "$work/inputs.sha1" 2>/dev/null || true)" != "$stamp" ]; then
   rm -rf "$work"
@@ -67,9 +73,15 @@ fi
 # CHECKS
 # The table is printed even after a stop, with what the finished stages reported.
 summary_status=0
+# PNR_CLOCKS names each clock with the period it must keep, which also turns on the check that
+# every other port has its own minimum and maximum delay and no exception.
+clock_args=()
+for clock in ${PNR_CLOCKS:-}; do
+  clock_args+=(--clock "$clock")
+done
 python3 tools/layout_summary.py --results "$results" --reports "$reports" --logs "$logs" \
-  --flat-netlist "$synth_dir/$top.flat.v" --macro-cells "$macro_names" \
-  | tee "$outdir/summary.rpt" || summary_status=$?
+  --flat-netlist "$synth_dir/$top.flat.v" --macro-cells "$macro_names" --top "$top" \
+  "${clock_args[@]}" | tee "$outdir/summary.rpt" || summary_status=$?
 
 # RESULTS
 # The final netlist and design are written ahead of extraction, so they are kept after a

@@ -67,6 +67,63 @@ def read_clocks(path):
     return clocks
 
 
+def read_ports(netlist, top):
+    """Lists the ports of the top module of the routed netlist, one name a bit."""
+    text = read_text(netlist)
+    module = re.search(r"^module\s+" + re.escape(top) + r"\b(.*?)^endmodule", text, re.M | re.S)
+    if not module:
+        raise ReportError(f"{netlist}: no module {top}")
+    ports = {}
+    for match in re.finditer(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?"
+                             r"([^;]+);", module.group(1), re.M):
+        direction, high, low, names = match.groups()
+        for name in names.split(","):
+            name = name.strip()
+            if high is None:
+                ports[name] = direction
+            else:
+                for bit in range(min(int(high), int(low)), max(int(high), int(low)) + 1):
+                    ports[f"{name}[{bit}]"] = direction
+    if not ports:
+        raise ReportError(f"{netlist}: no port declarations in module {top}")
+    return ports
+
+
+def read_port_constraints(path):
+    """Collects, for every port of the final SDC, the clocks and kinds of its delays, and the
+    exceptions that still name a port."""
+    text = read_text(path).replace("\\\n", " ")
+    delays = {}
+    pattern = re.compile(r"^set_(input|output)_delay\s+\S+\s+-clock\s+\[get_clocks\s+\{(\S+)\}\]"
+                         r"\s+(-min|-max)(?:\s+-add_delay)?\s+\[get_ports\s+\{(\S+)\}\]\s*$")
+    for number, line in enumerate(text.splitlines(), 1):
+        if not re.match(r"set_(input|output)_delay\b", line):
+            continue
+        match = pattern.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot parse '{line.strip()}'")
+        direction, clock, kind, port = match.groups()
+        delays.setdefault(port, set()).add((direction, clock, kind))
+    exceptions = [line.strip() for line in text.splitlines()
+                  if re.match(r"set_(false_path|multicycle_path|max_delay|min_delay)\b", line)
+                  and "get_ports" in line]
+    return delays, exceptions
+
+
+def check_ports(ports, constraints, clocks):
+    """Returns the ports that lack a minimum or a maximum delay, and the exceptions on ports."""
+    delays, exceptions = constraints
+    missing = []
+    for port, direction in sorted(ports.items()):
+        if port in clocks:
+            continue
+        kinds = {kind for port_direction, _, kind in delays.get(port, set())
+                 if port_direction == direction}
+        if kinds != {"-min", "-max"}:
+            missing.append(port)
+    return missing, exceptions
+
+
 def count_macros(netlist, macro_cells):
     pattern = re.compile(r"^\s*(" + "|".join(map(re.escape, macro_cells)) + r")\s+\S")
     return sum(1 for line in read_text(netlist).splitlines() if pattern.match(line))
@@ -99,8 +156,17 @@ def main():
     parser.add_argument("--flat-netlist", type=Path, required=True)
     parser.add_argument("--macro-cells", required=True)
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--top", help="top module, for the port check of the final SDC")
+    parser.add_argument("--clock", action="append", default=[], metavar="NAME=PERIOD",
+                        help="a clock and the period in ps that it must keep")
     args = parser.parse_args()
     corners = args.corners.split()
+    required_clocks = {}
+    for item in args.clock:
+        name, _, period = item.partition("=")
+        required_clocks[name] = float(period)
+    if required_clocks and not args.top:
+        parser.error("--clock needs --top")
 
     # Each source is read on its own, so that a flow that stopped early still shows the rest.
     errors = []
@@ -117,6 +183,10 @@ def main():
     clocks = attempt(read_clocks, args.results / "6_final.sdc")
     netlist_macros = attempt(count_macros, args.flat_netlist, args.macro_cells.split())
     cost = attempt(read_run_cost, args.logs)
+    ports = constraints = None
+    if required_clocks:
+        ports = attempt(read_ports, args.results / "6_final.v", args.top)
+        constraints = attempt(read_port_constraints, args.results / "6_final.sdc")
 
     rows = []
     failed = []
@@ -140,7 +210,26 @@ def main():
     row("utilisation",
         f"{100 * figures['area'] / figures['core_area']:.1f} %" if figures else None)
     for clock, period in sorted((clocks or {}).items()):
-        row(f"{clock} period (ps)", f"{period:g}")
+        if clock in required_clocks:
+            row(f"{clock} period (ps)", f"{period:g}", f"{required_clocks[clock]:g}",
+                period == required_clocks[clock])
+        else:
+            row(f"{clock} period (ps)", f"{period:g}")
+    for clock in sorted(set(required_clocks) - set(clocks or {})):
+        row(f"{clock} period (ps)", None, f"{required_clocks[clock]:g}")
+    if required_clocks:
+        if ports is not None and constraints is not None:
+            missing, exceptions = check_ports(ports, constraints, required_clocks)
+            timed = len(ports) - len(set(required_clocks) & set(ports))
+            row("ports with min and max delay", f"{timed - len(missing)} of {timed}", "all",
+                not missing and timed > 0)
+            row("exceptions on ports", f"{len(exceptions)}", "0", not exceptions)
+            for port in missing[:10]:
+                print(f"pnr: port {port} lacks a minimum or maximum delay", file=sys.stderr)
+            for line in exceptions:
+                print(f"pnr: exception left on a port: {line}", file=sys.stderr)
+        else:
+            row("ports with min and max delay", None, "all")
     for corner in corners:
         if not timing:
             row(f"WNS {corner} (ps)", None, ">= 0")
