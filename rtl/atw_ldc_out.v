@@ -114,6 +114,14 @@ module atw_ldc_out #(
   always @(posedge display_clk) begin
     if (head_load) begin
       tdata_reg <= head_entry[RGB_W-1:0];
+    end
+  end
+
+  always @(posedge display_clk) begin
+    if (!display_rst_n) begin
+      tuser_reg <= 1'b0;
+      tlast_reg <= 1'b0;
+    end else if (head_load) begin
       tuser_reg <= head_sof;
       tlast_reg <= head_entry[ENTRY_EOL];
     end
