@@ -134,11 +134,10 @@ APB and AXI         not held. Reads in flight complete and are drained.
 - ``display_rst_n`` alone cuts the frame in flight on the clk side, as a late
   vsync does. The clk end of the crossings is in reset from B+1 to E. A
   running frame is cut and drained then, what the FIFO holds is dropped,
-  and no frame starts. From E+1 a frame can start, for instance from a
-  vsync taken before the reset, and it writes into the FIFO at once. The
-  FIFO may fill while the display end is still in reset, and its pixels
-  leave from G as the table gives. The stream resumes with the first frame
-  that starts after the reset.
+  and no frame starts. A vsync whose pulse reaches the clk side at B or
+  earlier still applies its set, but its frame is cut with the one in
+  flight and does not start later. No frame starts before the first vsync
+  taken from G, and the stream resumes with that frame.
 - ``rst_n`` alone resets the whole clk side, configuration sets included.
   The stream completes the beat it shows at B+1 and then stays idle until a
   frame starts after the reset. Data of a read outstanding at ``rst_n``

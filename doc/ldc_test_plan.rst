@@ -118,30 +118,57 @@ soft_reset_traffic     soft reset in the same traffic with a pending set and
 reset_clk_alone        ``rst_n`` of 4, 8 and 40 cycles mid-frame with the
                        output FIFO full: ports idle at every edge in reset
                        and RREADY low at the first after, beats of the cut
-                       frame only up to step B of the reset handshake, APB
-                       in the first cycle after, reset values, a whole frame
+                       frame loaded only up to step B of the reset
+                       handshake and the one shown at B+1 completed, APB in
+                       the first cycle after, reset values, a whole frame
                        after
 reset_display_alone    ``display_rst_n`` of 4 and 40 display cycles, with and
-                       without a vsync at release, which is ignored: no
-                       TVALID from the first edge in reset, the clk-side
-                       frame cut and counted, the next frame at the
-                       following vsync with TUSER on its first beat
+                       without a vsync at release, which comes before G and
+                       is ignored: no TVALID from the first edge in reset up
+                       to the third display edge after G, the clk-side frame
+                       cut and counted, the next frame at the following
+                       vsync with TUSER on its first beat
 reset_both             both resets, released in either order
 reset_pulse_clk_slow,  one clk cycle of ``rst_n``, twice, with frames
 _equal, _fast          streaming, reads outstanding and the output FIFO
                        holding pixels, ``display_clk`` at 222.75, 425 and
                        500 MHz: ports idle at the reset edge and RREADY low
-                       at the next, no beat after step B, APB in the first
-                       cycle after, a vsync at the first display edge that
-                       takes it, no AR until a frame under a new commit
-                       starts, two whole frames after
+                       at the next, no beat loaded after step B and the one
+                       shown at B+1 completed, APB in the first cycle after,
+                       a vsync at E+1, no AR until a frame under a new
+                       commit starts, two whole frames after
+reset_pulse_stall      the same pulses with ``TREADY`` held low from before
+_slow, _equal, _fast   the pulse until 16 display edges after step B: the
+                       beat shown at B+1 stays with its payload at every
+                       edge until ``TREADY`` takes it, nothing follows it,
+                       two whole frames after
 reset_pulse_display    one display cycle of ``display_rst_n``, twice, in the
 _slow, _equal, _fast   same traffic and clocks: no TVALID from the reset
-                       edge, an APB access and an R beat at the first clk
-                       edge after step E, a vsync at the display edge after
-                       G that starts the next frame, or one at G that is
-                       ignored, the cut frame counted, two whole frames
-                       after, the first presented after G
+                       edge up to the third display edge after G, an APB
+                       access and an R beat at the first clk edge after
+                       step E, a vsync at G that starts the next frame, or
+                       one at the edge before G that is ignored, the cut
+                       frame counted, two whole frames after
+reset_display_toggle   one display cycle of ``display_rst_n`` with the clk
+_slow, _equal, _fast   side idle and a set pending, after one vsync since the
+                       last reset (vsync toggle at 1) and after two: the set
+                       stays pending, STATUS, COMMIT_STATUS, IRQ_RAW, the
+                       frame counters and LAST_FRAME are unchanged, no AR
+                       and no TVALID until a real vsync, then whole frames
+                       under the set
+reset_display_vsync    the same reset with one vsync, in turn at each display
+_slow, _equal, _fast   edge from the one before A up to G+2: ignored from A
+                       up to the edge before G and taken from G, and before
+                       A passed on if its clk-side pulse comes at B or
+                       earlier; a vsync taken applies the set and an ignored
+                       one leaves it pending until a real vsync, no AR
+                       before E+1, no TVALID up to the third display edge
+                       after G, every frame whole and none late
+reset_clk_vsync        one clk cycle of ``rst_n`` with ``display_clk`` at
+                       10 MHz, so a set is committed and ENABLE written
+                       before step E: a vsync at E is lost and the set stays
+                       pending until a real vsync, and one at E+1 is taken
+                       and starts the set's frame
 =====================  ======================================================
 
 Stream, clocks and targets:

@@ -128,6 +128,17 @@ void Harness::pulse_display_reset(unsigned edges, std::function<void()> before_r
   before_display_release_ = std::move(before_release);
 }
 
+void Harness::pulse_display_reset_at(uint64_t first_edge, unsigned edges) {
+  if (first_edge == display.next_rise()) {
+    pulse_display_reset(edges);
+    return;
+  }
+  if (first_edge < display.next_rise() || (first_edge - display.next_rise()) % display.period())
+    fail("display reset pulse scheduled off the display clock's coming edges");
+  display_reset_at_ = first_edge;
+  display_reset_at_edges_ = edges;
+}
+
 void Harness::set_reset_probe(bool on, uint32_t addr, uint32_t data) {
   reset_probe_ = on;
   reset_probe_addr_ = addr;
@@ -202,6 +213,11 @@ void Harness::step(unsigned cycles) {
           set_display_reset(false);
         }
         drive_display();
+        if (display_reset_at_ && display.next_rise() >= display_reset_at_) {
+          if (display.next_rise() > display_reset_at_) fail("scheduled display reset missed");
+          display_reset_at_ = 0;
+          pulse_display_reset(display_reset_at_edges_);
+        }
       }
       check_errors();
       if (clk_edge) break;

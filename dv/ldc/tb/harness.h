@@ -74,6 +74,9 @@ class Harness {
   // display agent drives the last edge in reset, so a vsync or TREADY that it sets up is on
   // the pins in the first display cycle after the release.
   void pulse_display_reset(unsigned edges, std::function<void()> before_release = nullptr);
+  // The same pulse with its first edge in reset at a given display edge, asserted just after
+  // the edge before it, so a vsync can be placed at any edge around the pulse
+  void pulse_display_reset_at(uint64_t first_edge, unsigned edges);
   bool in_reset() const { return reset_asserted_; }
   bool in_display_reset() const { return display_reset_asserted_; }
   // While rst_n is low, an APB write to addr (setup, then access) and ARREADY high, so that a
@@ -136,6 +139,8 @@ class Harness {
   unsigned display_reset_age_ = 0;  // display_clk edges
   unsigned display_reset_pulse_ = 0;  // edges of a pulse in progress, 0 for none
   std::function<void()> before_display_release_;
+  uint64_t display_reset_at_ = 0;  // first edge of a scheduled pulse, 0 for none
+  unsigned display_reset_at_edges_ = 0;
   bool reset_probe_ = false;
   uint32_t reset_probe_addr_ = 0;
   uint32_t reset_probe_data_ = 0;

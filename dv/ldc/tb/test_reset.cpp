@@ -99,6 +99,7 @@ class ReadWatch {
     return cycle < history_.size() ? history_[cycle] : outstanding_;
   }
   uint64_t ars() const { return line_ars_ + mesh_ars_; }
+  const std::vector<uint64_t>& ar_cycles() const { return ar_cycles_; }
   uint64_t line_ars() const { return line_ars_; }
   uint64_t mesh_ars() const { return mesh_ars_; }
   const std::set<uint64_t>& lines() const { return lines_; }
@@ -183,6 +184,7 @@ class ReadWatch {
     if (t.m_axi_arvalid && t.m_axi_arready) {
       const uint32_t id = t.m_axi_arid;
       accepted_[id].push_back(now);
+      ar_cycles_.push_back(now);
       ++outstanding_;
       if (id == kMeshId) {
         ++mesh_ars_;
@@ -213,6 +215,7 @@ class ReadWatch {
   std::set<uint64_t> lines_;
   uint64_t last_r_cycle_ = 0;
   std::vector<uint64_t> beat_cycles_;  // R beats taken, in order
+  std::vector<uint64_t> ar_cycles_;
   std::string forbid_ar_;
   bool watch_irq_ = false;
   uint64_t irq_cycle_ = 0;
@@ -225,7 +228,8 @@ class ReadWatch {
 
 // VIDEO STREAM
 // After a reset the stream must stay idle from a given display cycle until a beat with TUSER
-// starts the next frame.
+// starts the next frame. After rst_n the beat shown at the first display edge after step B is
+// let through first: it must stay, with its payload, until TREADY takes it.
 class StreamWatch {
  public:
   explicit StreamWatch(Harness& harness) : harness_(harness) {
@@ -233,42 +237,104 @@ class StreamWatch {
   }
 
   void expect_idle(uint64_t from_display_cycle, const std::string& after) {
-    idle_from_ = from_display_cycle;
-    idle_time_ = 0;
-    idle_after_ = after;
-    idle_ = true;
+    watch(Phase::idle, from_display_cycle, 0, after);
   }
   // The same from the first display edge later than a time in ps
   void expect_idle_after(uint64_t time, const std::string& after) {
-    idle_from_ = 0;
-    idle_time_ = time;
-    idle_after_ = after;
-    idle_ = true;
+    watch(Phase::idle, 0, time, after);
   }
-  bool idle() const { return idle_; }
+  // The same, but a beat shown at the first display edge later than the time completes first
+  void expect_last_beat_after(uint64_t time, const std::string& after) {
+    watch(Phase::first, 0, time, after);
+  }
+  // TVALID low at every display edge up to and including this time, TUSER or not
+  void expect_low_through(uint64_t time, const std::string& after) {
+    low_through_ = time;
+    low_after_ = after;
+  }
+  bool idle() const { return phase_ != Phase::off; }
   // Display cycles in a row, up to the last sample, with TVALID high
   uint64_t valid_run() const { return valid_run_; }
+  // The same with TVALID high and TREADY low
+  uint64_t stall_run() const { return stall_run_; }
+  // The beat let through after step B: display edges that showed it, the one taking it
+  // included, and the time of that edge
+  uint64_t last_beat_edges() const { return last_beat_edges_; }
+  uint64_t last_beat_taken() const { return last_beat_taken_; }
 
  private:
+  enum class Phase { off, first, held, idle };
+
+  void watch(Phase phase, uint64_t from_display_cycle, uint64_t time, const std::string& after) {
+    phase_ = phase;
+    idle_from_ = from_display_cycle;
+    idle_time_ = time;
+    idle_after_ = after;
+    last_beat_edges_ = 0;
+    last_beat_taken_ = 0;
+  }
+
+  std::string where() const {
+    return "display cycle " + std::to_string(harness_.display_cycle()) + " (" +
+           std::to_string(harness_.display.next_rise()) + " ps)";
+  }
+
   void sample() {
     Vatw_ldc_top& t = harness_.dut();
-    valid_run_ = t.m_axis_video_tvalid && !harness_.in_display_reset() ? valid_run_ + 1 : 0;
-    if (!t.m_axis_video_tvalid) return;
-    const uint64_t now = harness_.display_cycle();
-    if (!idle_ || now < idle_from_ || harness_.display.next_rise() <= idle_time_) return;
+    const bool valid = t.m_axis_video_tvalid;
+    const bool ready = harness_.display.tready();
+    const uint64_t edge = harness_.display.next_rise();
+    valid_run_ = valid && !harness_.in_display_reset() ? valid_run_ + 1 : 0;
+    stall_run_ = valid && !ready && !harness_.in_display_reset() ? stall_run_ + 1 : 0;
+
+    if (valid && edge <= low_through_)
+      harness_.fail("TVALID at " + where() + ", up to " + std::to_string(low_through_) +
+                    " ps after " + low_after_);
+
+    if (phase_ == Phase::off) return;
+    if (harness_.display_cycle() < idle_from_ || edge <= idle_time_) return;
+
+    if (phase_ == Phase::first) {
+      phase_ = valid ? Phase::held : Phase::idle;
+      held_ = {valid, uint32_t(t.m_axis_video_tdata), bool(t.m_axis_video_tuser),
+               bool(t.m_axis_video_tlast)};
+    }
+    if (phase_ == Phase::held) {
+      if (!valid)
+        harness_.fail("TVALID dropped at " + where() + " before TREADY took the beat shown at " +
+                      "the first display edge after step B of " + idle_after_);
+      if (t.m_axis_video_tdata != held_.tdata || t.m_axis_video_tuser != held_.tuser ||
+          t.m_axis_video_tlast != held_.tlast)
+        harness_.fail("payload " + hex(t.m_axis_video_tdata, 6) + " at " + where() +
+                      " in place of " + hex(held_.tdata, 6) + ", shown at the first display " +
+                      "edge after step B of " + idle_after_);
+      ++last_beat_edges_;
+      if (ready) {
+        last_beat_taken_ = edge;
+        phase_ = Phase::idle;
+      }
+      return;
+    }
+
+    if (!valid) return;
     if (!t.m_axis_video_tuser)
-      harness_.fail("TVALID without TUSER at display cycle " + std::to_string(now) + " (" +
-                    std::to_string(harness_.display.next_rise()) + " ps) after " + idle_after_ +
-                    " (pixel " + hex(t.m_axis_video_tdata & 0xffffff, 6) + ")");
-    idle_ = false;
+      harness_.fail("TVALID without TUSER at " + where() + " after " + idle_after_ + " (pixel " +
+                    hex(t.m_axis_video_tdata & 0xffffff, 6) + ")");
+    phase_ = Phase::off;
   }
 
   Harness& harness_;
-  bool idle_ = false;
+  Phase phase_ = Phase::off;
   uint64_t idle_from_ = 0;
   uint64_t idle_time_ = 0;
   std::string idle_after_;
+  StreamPins held_;
+  uint64_t last_beat_edges_ = 0;
+  uint64_t last_beat_taken_ = 0;
+  uint64_t low_through_ = 0;
+  std::string low_after_;
   uint64_t valid_run_ = 0;
+  uint64_t stall_run_ = 0;
 };
 
 // RESET HANDSHAKE
@@ -665,10 +731,10 @@ void clk_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
 
   // rst_n alone with the memory reset beside it, TREADY high and an APB write tried in reset
   harness.display.set_mode(StreamMode::always_ready);
-  // Beats of the cut frame may still leave up to step B of the handshake
+  // Beats of the cut frame may still be loaded up to step B of the handshake
   const ResetSteps steps = reset_steps(clk_grid(), display_grid(harness),
                                        (harness.cycle() + 1) * kClockPeriod, cycles);
-  stream.expect_idle_after(steps.b, name);
+  stream.expect_last_beat_after(steps.b, name);
   harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
   harness.set_reset(true);
   harness.step(cycles);
@@ -700,9 +766,17 @@ void display_reset_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
   const uint32_t done = read_register(harness, ATW_LDC_REG_FRAMES_DONE);
   harness.check(harness.dut().m_axis_video_tvalid, "TVALID low before " + name);
 
-  // The clk side keeps working, so APB accesses take no wait state during the reset
+  // The clk side keeps working, so APB accesses take no wait state during the reset. TVALID
+  // stays low up to the third display edge after G, where a new frame's first pixel may load.
   harness.display.set_mode(StreamMode::always_ready);
+  const uint64_t period = harness.display.period();
+  const ResetSteps steps =
+      reset_steps(display_grid(harness), clk_grid(), harness.display.next_rise(), edges);
+  print_steps(steps);
+  harness.check(steps.a + edges * period < steps.g,
+                "stimulus: the vsync at the release of " + name + " is not before G");
   stream.expect_idle(harness.display_cycle(), name);
+  stream.expect_low_through(steps.g + 3 * period, "G of " + name);
   harness.pulse_display_reset(edges, [&harness, vsync_at_release] {
     if (vsync_at_release)
       harness.display.start(0);
@@ -794,6 +868,36 @@ class VsyncAt {
   bool armed_ = false;
 };
 
+// TREADY HIGH AGAIN AT A GIVEN EDGE
+// The display holds TREADY low, and this raises it for the display edge at the given time on
+class ReadyAt {
+ public:
+  explicit ReadyAt(Harness& harness) : harness_(harness) {
+    harness.add_display_monitor([this] { sample(); });
+  }
+  void arm(uint64_t time) {
+    target_ = time;
+    armed_ = true;
+  }
+  bool done() const { return !armed_; }
+
+ private:
+  void sample() {
+    if (!armed_) return;
+    const uint64_t edge = harness_.display.next_rise();
+    if (edge + harness_.display.period() == target_) {
+      harness_.display.set_mode(StreamMode::always_ready);
+      armed_ = false;
+    } else if (edge >= target_) {
+      harness_.fail("TREADY edge at " + std::to_string(target_) + " ps passed");
+    }
+  }
+
+  Harness& harness_;
+  uint64_t target_ = 0;
+  bool armed_ = false;
+};
+
 // Frames of the busy mesh on the plain memory, so the block is far faster than the stream
 uint64_t pulse_frame_cycles(const Harness& harness, const LdcConfig& config) {
   return paced_frame_cycles(config, harness.display.period(), kPulseReadyChance);
@@ -803,10 +907,12 @@ uint64_t pulse_frame_limit(const Harness& harness, const LdcConfig& config) {
   return pulse_frame_cycles(harness, config) * harness.display.period() / kClockPeriod + 20000;
 }
 
-// Frames after the pulse, the stream always ready, each with room for the busy mesh
+// Frames after the pulse, the stream always ready, each with room for the busy mesh and for
+// a stream on a display clock far slower than clk
 uint64_t after_frame_cycles(const Harness& harness, const LdcConfig& config) {
   const uint64_t pixels = uint64_t(config.out_width) * config.out_height;
-  return (kBusyCyclesPerPixel * pixels + 20000) * kClockPeriod / harness.display.period() + 1;
+  const uint64_t block = (kBusyCyclesPerPixel * pixels + 20000) * kClockPeriod;
+  return std::max(block / harness.display.period() + 1, 2 * pixels);
 }
 
 uint64_t after_frame_limit(const Harness& harness, const LdcConfig& config) {
@@ -848,25 +954,38 @@ unsigned pulse_traffic(Harness& harness, const ReadWatch& reads, const StreamWat
 }
 
 // rst_n for one clk edge. TREADY is high from the pulse on, so a pixel presented after B is
-// taken and fails the test. The memory is reset with rst_n, and the probe drives an APB write
-// and ARREADY in the reset cycle. After it come an APB access in the first cycle with rst_n
-// high, ARREADY high, and a vsync at the first display edge that takes it, which starts
-// nothing because rst_n cleared the sets. Two whole frames follow a new commit, and no AR goes
-// out before the first of them starts.
+// taken. The beat shown at B+1, if any, must complete and no other may follow. In the stalled
+// form TREADY is held low from before A until kStallEdges display edges after B, so the beat
+// shown then must stay with its payload through B until TREADY rises. The memory is reset with
+// rst_n, and the probe drives an APB write and ARREADY in the reset cycle. After it come an APB
+// access in the first cycle with rst_n high, ARREADY high, and a vsync at E+1, the first
+// display edge that takes it, which starts nothing because rst_n cleared the sets. Two whole
+// frames follow a new commit, and no AR goes out before the first of them starts.
+constexpr unsigned kStallEdges = 16;
+
 void clk_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
-                    const LdcConfig& config, bool write_first) {
-  const std::string name = "one-cycle rst_n pulse";
+                    ReadyAt& ready, const LdcConfig& config, bool write_first, bool stall) {
+  const std::string name = std::string(stall ? "one-cycle rst_n pulse, stream stalled"
+                                             : "one-cycle rst_n pulse");
   std::printf("%s, display_clk period %llu ps\n", name.c_str(),
               (unsigned long long)harness.display.period());
   const unsigned index = pulse_traffic(harness, reads, stream, config, true);
 
-  harness.display.set_mode(StreamMode::always_ready);
+  if (stall) {
+    harness.display.set_mode(StreamMode::random_ready, 0.0);
+    harness.wait_for([&] { return stream.stall_run() >= 2; }, 100, "a beat held by TREADY low");
+  } else {
+    harness.display.set_mode(StreamMode::always_ready);
+  }
   harness.display.stop();
   const ResetSteps steps =
       reset_steps(clk_grid(), display_grid(harness), (harness.cycle() + 1) * kClockPeriod);
   print_steps(steps);
-  stream.expect_idle_after(steps.b, name);
-  vsync.arm(display_grid(harness).after(steps.e, 2));
+  const uint64_t period = harness.display.period();
+  const uint64_t ready_edge = display_grid(harness).after(steps.b, kStallEdges + 1);
+  if (stall) ready.arm(ready_edge);
+  stream.expect_last_beat_after(steps.b, name);
+  vsync.arm(display_grid(harness).after(steps.e, 1));
   harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
   harness.set_reset(true);
   harness.step(1);
@@ -877,8 +996,24 @@ void clk_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, Vsy
   harness.set_reset(false);
   reads.forbid_ar(name + " with no set committed");
   check_first_access(harness, access, access.posted + 1, 0, name);
-  harness.wait_for([&] { return harness.time() > steps.g; }, 200, "the end of the handshake");
+  harness.wait_for([&] { return harness.time() > std::max(steps.g, ready_edge + period); }, 400,
+                   "the end of the handshake");
   vsync.check_done(name);
+
+  // The held beat is shown at every edge from B+1 and taken at the first with TREADY high
+  if (stall) {
+    harness.check(ready.done(), "TREADY not raised after " + name);
+    const uint64_t shown = (ready_edge - steps.b) / period;
+    harness.check(stream.last_beat_edges() == shown && stream.last_beat_taken() == ready_edge,
+                  "beat after " + name + " shown at " + std::to_string(stream.last_beat_edges()) +
+                      " display edges from B+1 and taken at " +
+                      std::to_string(stream.last_beat_taken()) + " ps, expected " +
+                      std::to_string(shown) + " edges and TREADY at " +
+                      std::to_string(ready_edge) + " ps");
+  }
+  std::printf("beat at B+1 shown for %llu display edges, taken at %llu ps\n",
+              (unsigned long long)stream.last_beat_edges(),
+              (unsigned long long)stream.last_beat_taken());
   expect_quiet(harness, reads, stream, name);
 
   expect_reset_state(harness, "after " + name);
@@ -902,16 +1037,16 @@ void clk_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, Vsy
 
 // display_rst_n for one display edge, at a moment when R data of reads in flight is due at
 // the first clk edge after E, when the clk side is out of reset again. TVALID must be low from
-// A, an APB access set up at that clk edge completes without a wait state and an R beat is
-// taken there. A vsync at the display edge after G, the first that takes it, starts the next
-// frame, whose first pixel comes after G. A vsync at G is ignored, so the cut drains and
-// nothing starts until a later vsync. Two whole frames follow.
+// A up to the third display edge after G, an APB access set up at that clk edge completes
+// without a wait state and an R beat is taken there. A vsync at G, the first display edge that
+// takes it, starts the next frame. A vsync at the edge before G is ignored, so the cut drains
+// and nothing starts until a later vsync. Two whole frames follow.
 void display_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
-                        const LdcConfig& config, bool commit, bool vsync_after) {
+                        const LdcConfig& config, bool commit, bool vsync_at_g) {
   const std::string name = "one-cycle display_rst_n pulse";
+  const std::string placed = vsync_at_g ? "a vsync at G" : "a vsync at the edge before G";
   std::printf("%s, display_clk period %llu ps, %s\n", name.c_str(),
-              (unsigned long long)harness.display.period(),
-              vsync_after ? "vsync at the display edge after G" : "vsync at G");
+              (unsigned long long)harness.display.period(), placed.c_str());
   const uint32_t late = read_register(harness, ATW_LDC_REG_FRAMES_LATE);
   const uint32_t done = read_register(harness, ATW_LDC_REG_FRAMES_DONE);
 
@@ -928,9 +1063,11 @@ void display_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
   harness.display.stop();
   const ResetSteps steps = steps_now();
   print_steps(steps);
+  const uint64_t period = harness.display.period();
   const uint64_t first_clk = clk_index(clk_grid().after(steps.e, 1));
   stream.expect_idle_after(steps.a - 1, name);
-  vsync.arm(vsync_after ? display_grid(harness).after(steps.g, 1) : steps.g);
+  stream.expect_low_through(steps.g + 3 * period, "G of " + name);
+  vsync.arm(vsync_at_g ? steps.g : steps.g - period);
   uint64_t next_vsync = harness.display.vsyncs() + 1;
   harness.pulse_display_reset(1);
 
@@ -943,10 +1080,9 @@ void display_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
                                               std::to_string(first_clk) + ", the first after E");
   reads.expect_first_ar();
 
-  harness.wait_for([&] { return harness.time() > steps.g + harness.display.period(); }, 200,
-                   "the vsync edge");
+  harness.wait_for([&] { return harness.time() > steps.g + period; }, 200, "the vsync edge");
   vsync.check_done(name);
-  if (vsync_after) {
+  if (vsync_at_g) {
     harness.display.set_frame_cycles(after_frame_cycles(harness, config));
   } else {
     harness.wait_for(
@@ -957,9 +1093,9 @@ void display_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
         20000, "idle state after " + name);
     const uint64_t ars = reads.ars();
     harness.step(500);
-    harness.check(reads.ars() == ars, "AR after " + name + " and a vsync at G");
-    harness.check(stream.idle(), "frame started after " + name + " and a vsync at G");
-    expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS after " + name + " and a vsync at G");
+    harness.check(reads.ars() == ars, "AR after " + name + " and " + placed);
+    harness.check(stream.idle(), "frame started after " + name + " and " + placed);
+    expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS after " + name + " and " + placed);
     next_vsync = harness.display.vsyncs() + 1;
     start_after_frames(harness, config, 50);
   }
@@ -969,9 +1105,10 @@ void display_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream,
     check_next_frame(harness, index + k, config, next_vsync + k - 1, next_vsync + k - 1);
   }
   const uint64_t first_pixel = harness.display.frames()[index + 1].first_time;
-  harness.check(first_pixel > steps.g, "first pixel after " + name + " at " +
-                                           std::to_string(first_pixel) + " ps, not after G at " +
-                                           std::to_string(steps.g) + " ps");
+  harness.check(first_pixel >= steps.g + 4 * period,
+                "first pixel after " + name + " taken at " + std::to_string(first_pixel) +
+                    " ps, before the fourth display edge after G at " +
+                    std::to_string(steps.g + 4 * period) + " ps");
   check_cut_frame(harness, index, config);
   expect_register(harness, ATW_LDC_REG_FRAMES_LATE, late + 1, "FRAMES_LATE after " + name);
   expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done + 2, "FRAMES_DONE after " + name);
@@ -988,11 +1125,12 @@ void set_pulse_clock(Harness& harness, PulseClock clock) {
   harness.set_display_clock(period, seeded_display_phase(harness, period));
 }
 
-void run_pulses(Harness& harness, PulseClock clock, bool clk_side) {
+void run_pulses(Harness& harness, PulseClock clock, bool clk_side, bool stall = false) {
   ReadWatch reads(harness);
   StreamWatch stream(harness);
   ResetPortWatch ports(harness);
   VsyncAt vsync(harness);
+  ReadyAt ready(harness);
   LdcConfig config = busy_config();
   load_busy(harness, config, uint32_t(harness.options().seed));
   harness.display.expect_frame(config.out_width, config.out_height);
@@ -1000,12 +1138,324 @@ void run_pulses(Harness& harness, PulseClock clock, bool clk_side) {
   harness.set_watchdog(harness.cycle() + 4 * pulse_frame_limit(harness, config) +
                        6 * after_frame_limit(harness, config));
   if (clk_side) {
-    clk_pulse_case(harness, reads, stream, vsync, config, true);
-    clk_pulse_case(harness, reads, stream, vsync, config, false);
+    clk_pulse_case(harness, reads, stream, vsync, ready, config, true, stall);
+    clk_pulse_case(harness, reads, stream, vsync, ready, config, false, stall);
   } else {
     display_pulse_case(harness, reads, stream, vsync, config, true, true);
     display_pulse_case(harness, reads, stream, vsync, config, false, false);
   }
+}
+
+// DISPLAY RESET WITH THE CLK SIDE IDLE
+// Two sets of one output size, told apart by their source and mesh
+void load_small_sets(Harness& harness, LdcConfig& first, LdcConfig& second) {
+  const uint32_t seed = uint32_t(harness.options().seed);
+  first = make_config(80, 40, 64, 32, 16, kSourceBase, kMeshBase);
+  second = make_config(80, 40, 64, 32, 16, kSecondSourceBase, kSecondMeshBase);
+  second.error_colour = 0x40a020;
+  load_source(harness, first, ldc_source_random(first.src_width, first.src_height, seed));
+  load_mesh(harness, first, ldc_mesh_lens(first));
+  load_source(harness, second, ldc_source_random(second.src_width, second.src_height, seed + 11));
+  load_mesh(harness, second, ldc_mesh_random(second, seed, 2 * 256, 2 * 256));
+  harness.display.expect_frame(first.out_width, first.out_height);
+}
+
+void wait_idle_state(Harness& harness, const std::string& after) {
+  harness.wait_for(
+      [&] {
+        return (read_register(harness, ATW_LDC_REG_STATUS) & ATW_LDC_STATUS_STATE_MASK) ==
+               ATW_LDC_STATE_IDLE;
+      },
+      20000, "idle state after " + after);
+}
+
+// Whole frames under config from the next vsync, then the timing generator stops with exactly
+// one vsync launched per frame
+void run_frames(Harness& harness, const LdcConfig& config, unsigned count) {
+  const unsigned index = unsigned(harness.display.frames().size());
+  const uint64_t first_vsync = harness.display.vsyncs() + 1;
+  start_after_frames(harness, config, 50);
+  for (unsigned k = 0; k < count; ++k) {
+    wait_frame(harness, index + k, after_frame_limit(harness, config));
+    check_next_frame(harness, index + k, config, first_vsync + k, first_vsync + k);
+  }
+  harness.display.stop();
+  harness.check(harness.display.vsyncs() == first_vsync + count - 1,
+                "stimulus: a vsync launched after the last of " + std::to_string(count) +
+                    " frames");
+  wait_idle_state(harness, std::to_string(count) + " frames");
+}
+
+// The registers of an idle block with ENABLE set, a set pending and IRQ_RAW cleared beforehand
+void expect_pending_idle(Harness& harness, uint32_t done, const std::string& when,
+                         uint32_t last_frame = ATW_LDC_LAST_FRAME_VALID_MASK) {
+  expect_register(harness, ATW_LDC_REG_CTRL, ATW_LDC_CTRL_ENABLE_MASK, "CTRL " + when);
+  expect_register(harness, ATW_LDC_REG_STATUS, ATW_LDC_STATUS_SET_PENDING_MASK, "STATUS " + when);
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_PENDING,
+                  "COMMIT_STATUS " + when);
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW, 0, "IRQ_RAW " + when);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done, "FRAMES_DONE " + when);
+  expect_register(harness, ATW_LDC_REG_FRAMES_LATE, 0, "FRAMES_LATE " + when);
+  expect_register(harness, ATW_LDC_REG_LAST_FRAME, last_frame, "LAST_FRAME " + when);
+}
+
+// The same after the pending set has run one or more whole frames
+void expect_applied_idle(Harness& harness, uint32_t done, const std::string& when) {
+  expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS " + when);
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_APPLIED,
+                  "COMMIT_STATUS " + when);
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_COMMIT_APPLIED | ATW_LDC_IRQ_FRAME_DONE,
+                  "IRQ_RAW " + when);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done, "FRAMES_DONE " + when);
+  expect_register(harness, ATW_LDC_REG_FRAMES_LATE, 0, "FRAMES_LATE " + when);
+  expect_register(harness, ATW_LDC_REG_LAST_FRAME, ATW_LDC_LAST_FRAME_VALID_MASK,
+                  "LAST_FRAME " + when);
+}
+
+// VSYNC TOGGLE AT A DISPLAY RESET
+// One display cycle of display_rst_n with the clk side idle and a set pending, after an odd
+// number of vsyncs since the last reset, so the display end's toggle is 1 and the reset clears
+// it, or after an even number. The clk side must see no vsync: the set stays pending, no frame
+// is counted or cut and nothing is read until a real vsync, which then runs the set.
+void toggle_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, const LdcConfig& pending,
+                 bool odd, uint64_t& vsyncs_at_reset, uint32_t done, unsigned frames_after) {
+  const uint64_t since = harness.display.vsyncs() - vsyncs_at_reset;
+  const std::string name = "one-cycle display_rst_n after " + std::to_string(since) +
+                           " vsyncs, toggle at " + std::to_string(since % 2);
+  harness.check(since > 0 && since % 2 == odd, "stimulus: " + name);
+  std::printf("%s, display_clk period %llu ps\n", name.c_str(),
+              (unsigned long long)harness.display.period());
+  commit_set(harness, pending);
+  write_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ALL);
+  expect_pending_idle(harness, done, "before " + name);
+
+  const uint64_t period = harness.display.period();
+  const uint64_t a = display_grid(harness).after(harness.time(), 2);
+  const ResetSteps steps = reset_steps(display_grid(harness), clk_grid(), a);
+  print_steps(steps);
+  reads.forbid_ar(name + " with no vsync since");
+  stream.expect_idle(harness.display_cycle(), name);
+  stream.expect_low_through(steps.g + 3 * period, "G of " + name);
+  harness.pulse_display_reset_at(a, 1);
+  harness.wait_for([&] { return harness.time() > steps.g + 3 * period; }, 400,
+                   "the end of the handshake");
+  vsyncs_at_reset = harness.display.vsyncs();
+  harness.step(300);
+
+  expect_pending_idle(harness, done, "after " + name);
+  harness.check(stream.idle(), "stream not idle after " + name);
+  reads.allow_ar();
+  run_frames(harness, pending, frames_after);
+  expect_applied_idle(harness, done + frames_after, "after the frames that follow " + name);
+}
+
+void run_toggles(Harness& harness, PulseClock clock) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
+  LdcConfig first, second;
+  load_small_sets(harness, first, second);
+  set_pulse_clock(harness, clock);
+  harness.set_watchdog(harness.cycle() + 8 * after_frame_limit(harness, first));
+
+  // One vsync since the power-on reset, then two since the first display reset
+  uint64_t vsyncs_at_reset = 0;
+  commit_set(harness, first);
+  enable(harness);
+  run_frames(harness, first, 1);
+  toggle_case(harness, reads, stream, second, true, vsyncs_at_reset, 1, 2);
+  toggle_case(harness, reads, stream, first, false, vsyncs_at_reset, 3, 1);
+}
+
+// VSYNC AROUND A DISPLAY RESET
+// One display cycle of display_rst_n with the clk side idle and a set pending, and one vsync at
+// a display edge from the one before A up to G+2. The vsync at the edge before A is passed on
+// if its pulse on the clk side, at the third clk edge after it, comes at B or earlier. A vsync
+// that reaches the clk side applies the set, and one that does not leaves it pending until a
+// real vsync. Returns whether the vsync came before G+2, so the sweep goes on.
+bool vsync_sweep_point(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
+                       const LdcConfig& config, int offset, uint32_t done) {
+  Display& display = harness.display;
+  const uint64_t period = display.period();
+  commit_set(harness, config);
+  write_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ALL);
+  expect_pending_idle(harness, done, "before the display reset");
+
+  const ClockGrid grid = display_grid(harness);
+  const uint64_t a = grid.after(harness.time(), 4);
+  const ResetSteps steps = reset_steps(grid, clk_grid(), a);
+  const uint64_t edge = uint64_t(int64_t(a) + offset * int64_t(period));
+  const uint64_t pulse = clk_grid().after(edge, 3);
+  const bool taken = edge >= steps.g || (edge < steps.a && pulse <= steps.b);
+  const std::string from_a =
+      offset == 0 ? std::string() : (offset < 0 ? "" : "+") + std::to_string(offset);
+  const std::string name = "vsync at A" + from_a + " of a one-cycle display_rst_n";
+  std::printf("%s (G is A+%llu), clk pulse due at %llu ps, %s\n", name.c_str(),
+              (unsigned long long)((steps.g - a) / period), (unsigned long long)pulse,
+              taken ? "taken" : edge < steps.a ? "lost" : "ignored");
+
+  display.set_mode(StreamMode::always_ready);
+  display.set_frame_cycles(after_frame_cycles(harness, config));
+  const unsigned index = unsigned(display.frames().size());
+  const uint64_t placed = display.vsyncs() + 1;
+  const size_t ars = reads.ar_cycles().size();
+  if (!taken) reads.forbid_ar(name + ", which must not reach the clk side");
+  stream.expect_idle(harness.display_cycle(), name);
+  stream.expect_low_through(steps.g + 3 * period, "G of the display reset with the " + name);
+  vsync.arm(edge);
+  harness.pulse_display_reset_at(a, 1);
+
+  const uint64_t settle = clk_grid().after(std::max(edge, steps.g), 3) + 6 * kClockPeriod;
+  harness.wait_for([&] { return harness.time() > settle; }, 400, "the end of the handshake");
+  vsync.check_done(name);
+  const uint32_t status = read_register(harness, ATW_LDC_REG_STATUS);
+  uint64_t first_vsync = placed;
+  if (taken) {
+    harness.check(!(status & ATW_LDC_STATUS_SET_PENDING_MASK),
+                  "STATUS reads " + hex(status) + " after the " + name + ", set still pending");
+  }
+
+  // A vsync passed on before A applies the set, and its frame is cut with the clk end's reset, so
+  // nothing starts until a real vsync.
+  if (taken && edge < steps.a) {
+    harness.step(500);
+    harness.check(reads.ar_cycles().size() == ars && stream.idle(),
+                  "a frame started after the " + name + " without a vsync taken from G");
+    expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS after the " + name);
+    expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_APPLIED,
+                    "COMMIT_STATUS after the " + name);
+    expect_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_COMMIT_APPLIED,
+                    "IRQ_RAW after the " + name);
+    expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done, "FRAMES_DONE after the " + name);
+    expect_register(harness, ATW_LDC_REG_FRAMES_LATE, 0, "FRAMES_LATE after the " + name);
+    first_vsync = placed + 1;
+    display.start(50);
+  } else if (!taken) {
+    harness.check(status == ATW_LDC_STATUS_SET_PENDING_MASK,
+                  "STATUS reads " + hex(status) + " after the " + name + ", expected " +
+                      hex(ATW_LDC_STATUS_SET_PENDING_MASK));
+    harness.step(300);
+    expect_pending_idle(harness, done, "after the " + name);
+    harness.check(stream.idle(), "stream not idle after the " + name);
+    reads.allow_ar();
+    first_vsync = placed + 1;
+    display.start(50);
+  }
+
+  wait_frame(harness, index, after_frame_limit(harness, config));
+  check_next_frame(harness, index, config, first_vsync, first_vsync);
+  display.stop();
+  harness.check(display.vsyncs() == first_vsync, "stimulus: a vsync launched after the frame");
+  const uint64_t first_ar = reads.ar_cycles().size() > ars ? reads.ar_cycles()[ars] : 0;
+  const uint64_t earliest = clk_index(clk_grid().after(steps.e, 1));
+  harness.check(first_ar >= earliest, "first AR after the " + name + " at cycle " +
+                                          std::to_string(first_ar) + ", before E+1 at cycle " +
+                                          std::to_string(earliest));
+  wait_idle_state(harness, "the frame after the " + name);
+  expect_applied_idle(harness, done + 1, "after the frame that follows the " + name);
+  return edge < steps.g + 2 * period;
+}
+
+void run_vsync_sweep(Harness& harness, PulseClock clock) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
+  VsyncAt vsync(harness);
+  LdcConfig first, second;
+  load_small_sets(harness, first, second);
+  set_pulse_clock(harness, clock);
+
+  harness.set_watchdog(harness.cycle() + 60 * after_frame_limit(harness, first));
+
+  // Each point applies the set that is not active
+  commit_set(harness, first);
+  enable(harness);
+  run_frames(harness, first, 1);
+  uint32_t done = 1;
+  bool more = true;
+  for (int offset = -1; more; ++offset, ++done) {
+    const LdcConfig& pending = offset % 2 == 0 ? first : second;
+    more = vsync_sweep_point(harness, reads, stream, vsync, pending, offset, done);
+    harness.check(offset < 40, "stimulus: the sweep never reached G+2");
+  }
+}
+
+// VSYNC AROUND A CLK-SIDE RESET
+// rst_n clears the sets, so a vsync after it shows only if a set is committed before it. A
+// display clock of 10 MHz leaves room for a commit and ENABLE between the end of a one-cycle
+// rst_n and step E. A vsync at E is lost, so the set stays pending until a real vsync, and one
+// at E+1 is taken and starts the set's frame.
+constexpr uint64_t kLowDisplayPeriod = 100000;  // ps, 10 MHz
+
+void clk_vsync_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
+                    const LdcConfig& config, bool at_e) {
+  const std::string name =
+      std::string("vsync at ") + (at_e ? "E" : "E+1") + " of a one-cycle rst_n";
+  std::printf("%s, display_clk period %llu ps\n", name.c_str(),
+              (unsigned long long)harness.display.period());
+  Display& display = harness.display;
+  display.set_mode(StreamMode::always_ready);
+  display.set_frame_cycles(after_frame_cycles(harness, config));
+  const unsigned index = unsigned(display.frames().size());
+  const uint64_t placed = display.vsyncs() + 1;
+  const ResetSteps steps =
+      reset_steps(clk_grid(), display_grid(harness), (harness.cycle() + 1) * kClockPeriod);
+  print_steps(steps);
+  const uint64_t edge = at_e ? steps.e : display_grid(harness).after(steps.e, 1);
+  vsync.arm(edge);
+  stream.expect_last_beat_after(steps.b, name);
+  if (at_e) reads.forbid_ar(name + ", which is lost");
+  harness.set_reset(true);
+  harness.step(1);
+  harness.set_reset(false);
+
+  commit_set(harness, config);
+  enable(harness);
+  harness.check(harness.time() < steps.e,
+                "stimulus: commit and ENABLE done at " + std::to_string(harness.time()) +
+                    " ps, not before E at " + std::to_string(steps.e) + " ps");
+  const uint64_t settle = clk_grid().after(edge, 3) + 6 * kClockPeriod;
+  harness.wait_for([&] { return harness.time() > settle; }, 1000, "the vsync's pulse");
+  vsync.check_done(name);
+
+  uint64_t first_vsync = placed;
+  if (at_e) {
+    expect_pending_idle(harness, 0, "after the " + name, 0);
+    harness.step(300);
+    harness.check(stream.idle(), "stream not idle after the " + name);
+    reads.allow_ar();
+    first_vsync = placed + 1;
+    display.start(50);
+  } else {
+    const uint32_t status = read_register(harness, ATW_LDC_REG_STATUS);
+    harness.check(!(status & ATW_LDC_STATUS_SET_PENDING_MASK),
+                  "STATUS reads " + hex(status) + " after the " + name + ", set still pending");
+  }
+
+  wait_frame(harness, index, after_frame_limit(harness, config));
+  check_next_frame(harness, index, config, first_vsync, first_vsync);
+  display.stop();
+  harness.check(display.vsyncs() == first_vsync, "stimulus: a vsync launched after the frame");
+  wait_idle_state(harness, "the frame after the " + name);
+  expect_applied_idle(harness, 1, "after the frame that follows the " + name);
+}
+
+void run_clk_vsync(Harness& harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
+  VsyncAt vsync(harness);
+  LdcConfig first, second;
+  load_small_sets(harness, first, second);
+  harness.set_display_clock(kLowDisplayPeriod,
+                            seeded_display_phase(harness, kLowDisplayPeriod));
+  harness.set_watchdog(harness.cycle() + 8 * after_frame_limit(harness, first));
+
+  commit_set(harness, first);
+  enable(harness);
+  run_frames(harness, first, 1);
+  clk_vsync_case(harness, reads, stream, vsync, second, true);
+  clk_vsync_case(harness, reads, stream, vsync, first, false);
 }
 
 }  // namespace
@@ -1349,3 +1799,30 @@ LDC_TEST(reset_pulse_clk_fast, harness) { run_pulses(harness, PulseClock::fast, 
 LDC_TEST(reset_pulse_display_slow, harness) { run_pulses(harness, PulseClock::slow, false); }
 LDC_TEST(reset_pulse_display_equal, harness) { run_pulses(harness, PulseClock::equal, false); }
 LDC_TEST(reset_pulse_display_fast, harness) { run_pulses(harness, PulseClock::fast, false); }
+
+// ONE-CYCLE rst_n WITH THE STREAM STALLED
+// TREADY low across step B and for 16 display cycles after it: the beat shown must stay until
+// TREADY, and the frames after it are checked pixel for pixel.
+
+LDC_TEST(reset_pulse_stall_slow, harness) { run_pulses(harness, PulseClock::slow, true, true); }
+LDC_TEST(reset_pulse_stall_equal, harness) { run_pulses(harness, PulseClock::equal, true, true); }
+LDC_TEST(reset_pulse_stall_fast, harness) { run_pulses(harness, PulseClock::fast, true, true); }
+
+// DISPLAY RESET AND THE VSYNC TOGGLE
+// A one-cycle display_rst_n after an odd and after an even number of vsyncs, with a set pending
+
+LDC_TEST(reset_display_toggle_slow, harness) { run_toggles(harness, PulseClock::slow); }
+LDC_TEST(reset_display_toggle_equal, harness) { run_toggles(harness, PulseClock::equal); }
+LDC_TEST(reset_display_toggle_fast, harness) { run_toggles(harness, PulseClock::fast); }
+
+// VSYNC SWEEP AROUND A DISPLAY RESET
+// A vsync at each display edge from the one before A up to G+2 of a one-cycle display_rst_n
+
+LDC_TEST(reset_display_vsync_slow, harness) { run_vsync_sweep(harness, PulseClock::slow); }
+LDC_TEST(reset_display_vsync_equal, harness) { run_vsync_sweep(harness, PulseClock::equal); }
+LDC_TEST(reset_display_vsync_fast, harness) { run_vsync_sweep(harness, PulseClock::fast); }
+
+// VSYNC AROUND A ONE-CYCLE rst_n
+// A set committed right after the pulse, then a vsync at E, which is lost, or at E+1
+
+LDC_TEST(reset_clk_vsync, harness) { run_clk_vsync(harness); }

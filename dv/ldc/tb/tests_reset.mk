@@ -7,3 +7,10 @@ LDC_TESTS += abort_idle@1 abort_in_flight@1 abort_in_flight@2 soft_reset_traffic
 LDC_TESTS += reset_pulse_clk_slow@1 reset_pulse_clk_equal@1 reset_pulse_clk_equal@2 \
 	reset_pulse_clk_fast@1 reset_pulse_display_slow@1 reset_pulse_display_equal@1 \
 	reset_pulse_display_equal@2 reset_pulse_display_fast@1
+# One-cycle rst_n with TREADY held low across step B, and one-cycle display_rst_n with the clk
+# side idle and a set pending, after an odd and an even number of vsyncs and with a vsync at
+# each display edge around it
+LDC_TESTS += reset_pulse_stall_slow@1 reset_pulse_stall_equal@1 reset_pulse_stall_fast@1 \
+	reset_display_toggle_slow@1 reset_display_toggle_equal@1 reset_display_toggle_fast@1 \
+	reset_display_vsync_slow@1 reset_display_vsync_equal@1 reset_display_vsync_equal@2 \
+	reset_display_vsync_fast@1 reset_clk_vsync@1 reset_clk_vsync@2
