@@ -248,3 +248,95 @@ fixes are in the lens corrector specification.
      - ``make ldc-synth LDC_CACHE_ROWS=32`` (largest flop array 3,840 bits,
        48 cache data macros), ``make ldc-lint`` and ``ldc-elab`` at
        CACHE_ROWS 32, lens_throughput@c32
+
+Later findings on the lens corrector
+------------------------------------
+
+Two faults were found in the corrector after its design was complete, one
+by a probe in simulation and one by its throughput tests. The reset fix
+changed the reset crossing, so its plan was reviewed again in the same way
+as the first plan, and that review's findings follow in the next table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LR7
+     - A one-cycle ``rst_n`` pulse in traffic. The synchronized copy of the
+       reset never reached the display side, so the FIFO's read end kept
+       its pointer and the stream sent a stale pixel without ``TUSER``. The
+       specification asked a reset to last four cycles of the other clock,
+       which the requirements do not allow.
+     - high
+     - Each reset crosses as a request that the other side acknowledges,
+       and both ends of every crossing stay in reset until the handshake
+       has finished and both resets are released. A pulse of any length
+       resets both ends.
+     - reset_pulse_clk and reset_pulse_display at slow, equal and fast
+       display clocks, reset_clk_alone, reset_display_alone, reset_both,
+       ``make ldc-gate-reset``
+   * - LR8
+     - R and B source rows 16 apart at CACHE_ROWS 16. The three channels'
+       lines fall in one directory slot and evict each other, and the
+       pixels run at about 29 clk cycles each. The budgets gave no limit
+       for this.
+     - medium
+     - The budgets state the cache window's envelope, an R-to-B distance of
+       at most CACHE_ROWS - 2 texels, inside which every source line is
+       read once and the fill commits bound the throughput. Beyond it the
+       figure is a known issue.
+     - envelope_throughput on the 8-, 16- and 32-row builds, split_offsets
+
+Reset crossing review
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR1
+     - ``display_rst_n`` clears the vsync toggle, and ``rst_n`` clears the
+       FIFO's Gray write pointer in one multi-bit step, at the same edge as
+       the request rises. Each crosses on its own synchronizer, which can
+       resolve one edge before the request's, so the far side takes a
+       false vsync or presents an old pixel.
+     - high
+     - An end in reset keeps its outgoing pointer and toggle until its
+       request is acknowledged, when the far end is already held, and
+       clears them only then.
+     - reset_display_toggle, reset_pulse_clk, reset_pulse_display, the
+       checker's freeze assertions, the asynchronous FIFO proof
+   * - RR2
+     - ``rst_n`` for one cycle while ``TVALID`` is high and ``TREADY`` low.
+       The display side's held reset dropped the beat without a handshake
+       while the consumer was not in reset.
+     - medium
+     - The stream's output register follows ``display_rst_n`` alone, so a
+       beat already shown completes at ``TREADY``.
+     - reset_pulse_stall at slow, equal and fast display clocks
+   * - RR3
+     - The interface forbade any reset with a read outstanding, while the
+       specification let reads complete across ``display_rst_n``.
+     - low
+     - The rule applies to ``rst_n`` only.
+     - reset_pulse_display (reads in flight)
+   * - RR4
+     - A vsync taken just before a display reset let a frame start while
+       the display end was still in reset, which the frame sequencing text
+       did not allow.
+     - low
+     - A vsync in the display reset's handshake is ignored, and a frame
+       whose vsync reached the clk side before it is cut. No frame starts
+       before the first vsync taken from step G.
+     - reset_display_vsync (a vsync at every edge from A - 1 to G + 2),
+       reset_clk_vsync
