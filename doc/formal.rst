@@ -253,3 +253,183 @@ Limits
   count that is not a power of two (24) is not.
 - The request queue is proved at 8 entries, not the 256 of the build, and the
   fetch unit's address arithmetic and record gather are not checked.
+
+Lens corrector
+--------------
+
+The corrector's proofs add their tasks from make includes of their own in
+``dv/formal``, and ``make ldc-formal`` runs them alone, with one line per task
+as above.
+
+Cache fill entries and request queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We prove the two rules that let every fill be consumed exactly once, each on
+the smallest unit that holds it: the fill-entry bookkeeping in
+atw_ldc_cache_fill and the entry order in atw_ldc_cache_queue. The tag stage,
+fetch, the data side and the frame sequencer are replaced by free inputs held
+to their interface rules. Neither unit sees ``CACHE_ROWS``, so the results
+hold for every directory size.
+
+==========================  ===================  ==========================  ================  =====
+task                        unit                 sizes                       result            time
+==========================  ===================  ==========================  ================  =====
+ldc_cache_fill:list         atw_ldc_cache_fill   MAX_READ_BURSTS = 8,        unbounded, k = 1  70 s
+                                                 POSITIONS = 12
+ldc_cache_fill:life         atw_ldc_cache_fill   as above                    unbounded, k = 1  1 s
+ldc_cache_queue:prove       atw_ldc_cache_queue  DEPTH = 2, WIDTH = 16       unbounded, k = 4  1 s
+ldc_cache_queue:prove_deep  atw_ldc_cache_queue  DEPTH = 8, WIDTH = 16       unbounded, k = 4  1 s
+==========================  ===================  ==========================  ================  =====
+
+The times are from ``make ldc-formal`` on the shared 8-core machine, where
+the list task took 70 s in each of two runs. The two cover tasks take about
+2 s.
+
+The fill unit's properties are split into two tasks with the same
+assumptions, so each task proves its group for every trace the other allows.
+The groups share no invariant. With both in one task, Yices and Boolector
+had not closed the induction step after 5 minutes, PDR had not converged
+after 5, and Bitwuzla took between 100 s and over 5 minutes, depending on
+how the ring invariant was written. Apart, the life-cycle group closes in a
+second with Yices and the list group in about 70 s with Bitwuzla.
+
+Proved on the free list and allocation (list):
+
+- No fill entry is allocated while busy, twice in one cycle, or at or above
+  ``MAX_READ_BURSTS``.
+- Every candidate the list offers below ``free_count`` is free, in range and
+  different from the others.
+- Outside flush the free count plus the busy entries is exactly
+  ``MAX_READ_BURSTS``. Under flush it is at most that, because an entry freed
+  by the drain returns only when the list restarts.
+
+Proved on the life cycle (life):
+
+- An entry is freed only while busy, either by its commit outside flush or
+  by the drain under it, never both. A second free of one allocation would
+  be a free of an idle entry, so every allocated entry is freed exactly once.
+- A commit outside flush is never dropped.
+- Under flush an entry is freed only after its fill done, or at once when
+  fetch never took its request, so no read is outstanding for a freed entry.
+  Abort, soft reset and the late-frame cut all drain through this flush.
+- ``busy``, ``done`` and ``error`` follow the model, ``empty`` is high only
+  with no entry busy and no fill done on its way in, and every entry is free
+  when flush falls.
+
+Assumed:
+
+- Tag stage: no allocation under flush, at most ``free_count`` entries in a
+  cycle, the allocated positions take the candidates in rank order and
+  ``alloc_count`` is their number. One request per allocation, never under
+  flush.
+- Fetch: exactly one fill done per request taken, in a later cycle.
+- Data side: a commit outside flush is for a busy entry whose completion was
+  shown on ``done``. Because the commit frees the entry, this also means at
+  most one commit per allocation.
+- Frame sequencer: flush, once raised, is held until the unit has shown
+  ``empty`` under it, as the drain ends only when every unit is idle.
+
+The list task's induction rests on the candidate checks themselves, which
+describe the live part of the free ring, with the busy flags tied to the
+model, the tail at head plus count, and the count back at
+``MAX_READ_BURSTS`` once the drain has seen the unit empty. The life task
+ties the unit's requested, done and error flags and its fill-done register
+to the model.
+
+The queue is proved with its RAM wrapper and the macro's simulation model,
+at 2 entries (the smallest the RAM wrapper builds) and at 8. A freely chosen
+entry leaves after exactly the entries that were ahead of it and with its
+data unchanged, and nothing leaves an empty queue, so entries leave in the
+order they entered, each once. The level never passes the depth, no entry
+is pushed into a full RAM, the head buffer is never written while full, and
+``empty`` is high exactly when no entry is held. The queue never looks at an
+entry, so split entries are covered like any other. Nothing is assumed of
+the sender, which may drop or change an entry before it is taken, as the tag
+stage does under flush, and the receiver's ready is free. The invariants
+place the watched entry in the head buffer, a read stage or the RAM, as in
+tcache_queue.
+
+The cover tasks reach, within 16 steps:
+
+- fill: a commit (step 5), an entry allocated again after its commit (step
+  6), a drain free after the fill done (step 5), a drain free of an entry
+  never requested (step 2), all eight entries busy (step 2) and the end of a
+  drain that freed entries (step 4);
+- queue: a full RAM and a full queue (step 8), the watched entry leaving
+  with more than four behind it (step 7), and a watched split entry (last
+  flag clear) leaving with another behind it (step 6).
+
+Concurrent twins of these properties are in
+``rtl/chk/atw_ldc_cache_twins_chk.sv``, bound to atw_ldc_cache, beside the
+cache checker's own.
+
+=====================================  =========================================
+property                               concurrent assertion
+=====================================  =========================================
+no allocation while busy, in range     ``a_no_double_allocation``,
+                                       ``a_allocation_in_range``
+                                       (atw_ldc_cache_chk)
+candidates free, distinct, in range    ``a_candidates_free``
+free count                             ``a_busy_bounded`` (atw_ldc_cache_chk),
+                                       ``a_free_count_in_drain``
+free only while busy, commit outside   ``a_commit_after_done``,
+flush, drain free after fill done      ``a_flush_free_only_flushed``
+                                       (atw_ldc_cache_chk)
+commit never dropped                   ``a_commit_honoured``
+busy, done and error follow the model  ``a_busy_matches``, ``a_done_state``
+empty, drain end                       ``a_fill_empty``, ``a_drain_frees_all``
+queue order, each entry once           ``a_queue_order``
+queue bounds                           ``a_queue_no_overflow``,
+                                       ``a_queue_no_underflow``
+                                       (atw_ldc_cache_chk)
+queue empty flag                       ``a_queue_empty``
+=====================================  =========================================
+
+``a_queue_order`` checks every entry against a scoreboard, not one watched
+entry.
+
+Each proof was shown to fail on a fault planted in a copy of the RTL outside
+the repository, run as a bounded check of depth 16 on the same harness. The
+induction task fails on each as well. Where an invariant fails first, the
+fault was run again with the invariants taken out, to show the property
+itself fails.
+
+=====  =====================================  ==========================================
+task   fault                                  result
+=====  =====================================  ==========================================
+list   candidates taken one slot past the     fails at step 6: a busy entry is offered
+       head                                   and allocated again
+list   commit honoured under flush            fails at step 3: the list offers one entry
+                                              twice
+list   free tail not moved by a commit        fails at step 6 at the tail invariant, and
+                                              at step 7 without it: a busy entry offered
+life   the drain frees every busy entry,      fails at step 3: entry freed under flush
+       fill done or not                       before its fill done
+queue  RAM write address with its low bit     fails at step 3 at the RAM invariant, and
+       inverted, so entries swap in pairs     at step 6 without it: the watched entry
+                                              leaves with other data
+queue  RAM read address with its low bit      fails at step 4 at the read-stage
+       inverted                               invariant, and at step 6 without it
+=====  =====================================  ==========================================
+
+In simulation the cache's unit testbench (8 rows, 8 fill entries, 64-bit
+AXI, seed 1) stopped at ``a_candidates_free`` with the tail fault and at
+``a_queue_order`` with a fault that flips bit 0 of some entries read from
+the queue RAM. The two address faults stopped first at the RAM wrapper's
+read-during-write assertion.
+
+Limits:
+
+- The data side is not part of either proof. That it commits each missed
+  line of each head entry exactly once, after its fill done, and pops under
+  flush without committing is assumed by the life task and checked only in
+  simulation (``a_commit_after_done``, ``a_committed_unless_flushed`` and
+  ``a_idle_all_freed`` in atw_ldc_cache_chk).
+- The tag stage's lookups, split decisions and request ring are left out.
+  Its rank order and request rule are assumptions.
+- Only ``MAX_READ_BURSTS = 8`` is proved. A count that is not a power of two
+  (24, a ring of 32 with 24 entries) is not.
+- The queue is proved at 2 and 8 entries, not the 256 of the build, with a
+  16-bit entry.
+- The soft reset's one-cycle reset after the drain is not modelled. It
+  resets units that the drain has already emptied.

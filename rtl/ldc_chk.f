@@ -6,6 +6,7 @@ rtl/chk/atw_ldc_frame_chk.sv
 rtl/chk/atw_ldc_vsync_sync_chk.sv
 rtl/chk/atw_ldc_mesh_chk.sv
 rtl/chk/atw_ldc_cache_chk.sv
+rtl/chk/atw_ldc_cache_twins_chk.sv
 rtl/chk/atw_ldc_fetch_chk.sv
 rtl/chk/atw_ldc_filter_chk.sv
 rtl/chk/atw_ldc_async_fifo_chk.sv
