@@ -59,7 +59,11 @@ module atw_ldc_cache_chk #(
     input logic                           head_valid,
     input logic                           head_ready,
     input logic                           tag_busy,
-    input logic                           plan_busy
+    input logic                           plan_busy,
+    input logic [          POSITIONS-1:0] bank_select,
+    input logic [          POSITIONS-1:0] bank_write,
+    input logic                           data_valid,
+    input logic                           data_commit
 );
 
   localparam int RING = 1 << FILL_ID_W;
@@ -300,6 +304,15 @@ module atw_ldc_cache_chk #(
       cache_idle |-> !plan_busy && !tag_busy && queued == '0)
   else $error("atw_ldc_cache: idle while holding work");
 
+  // BANK CONTROL COPIES
+  a_bank_select_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_select != '0 |-> data_valid)
+  else $error("atw_ldc_cache: a bank selected with no data-side operation");
+
+  a_bank_write_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write == {POSITIONS{data_commit}})
+  else $error("atw_ldc_cache: the banks' write flags differ from the data side's commit");
+
 endmodule
 
 bind atw_ldc_cache atw_ldc_cache_chk #(
@@ -355,5 +368,9 @@ bind atw_ldc_cache atw_ldc_cache_chk #(
     .head_valid     (head_valid),
     .head_ready     (head_ready),
     .tag_busy       (!u_tag.empty),
-    .plan_busy      (!u_plan.empty)
+    .plan_busy      (!u_plan.empty),
+    .bank_select    (u_data.op2_bank_select),
+    .bank_write     (u_data.op2_bank_write),
+    .data_valid     (u_data.op2_valid_reg),
+    .data_commit    (u_data.op2_commit_reg)
 );
