@@ -92,6 +92,7 @@ module atw_ldc_cache_tag #(
   localparam REQUEST_W = FILL_ID_W + LINE_W;
   localparam RANK_W = COUNT_W;
   localparam WIDE_W = 8;
+  localparam MISSES_W = 4;  // misses of one entry, 0 to 12
 
   // PAYLOAD LAYOUT
   // Fields that ride through the stages unchanged.
@@ -171,6 +172,11 @@ module atw_ldc_cache_tag #(
   reg     [         POSITIONS-1:0] c_miss_reg;  // owned and not hit
   reg     [        CHANNELS*3-1:0] c_miss_count_reg;  // owned misses per channel, 0 to 4
   reg     [          CHANNELS-1:0] c_remaining_reg;
+  reg     [          MISSES_W-1:0] c_whole_count_reg;  // owned misses of the channels left
+  reg     [                   2:0] c_first_count_reg;  // owned misses of the lowest channel left
+  reg     [         POSITIONS-1:0] c_whole_alloc_reg;  // misses of the channels left
+  reg     [         POSITIONS-1:0] c_first_alloc_reg;  // misses of the lowest channel left
+  reg                              c_single_reg;  // at most one channel left
 
   // SLOT OF EACH LINE
   // Index {row[ROW_LOW_W-1:1], column[6:1]} within bank {row[0], column[0]}, tag row / CACHE_ROWS.
@@ -200,16 +206,12 @@ module atw_ldc_cache_tag #(
   // ALLOCATION
   // The entry goes out whole when the free entries cover its misses. Otherwise it goes channel
   // by channel, lowest first, so no entry waits for fills that only its own commit could free.
+  // The miss counts, allocation masks and the single-channel flag come from registers, which
+  // keeps their logic off the compares and the directory writes.
   wire [CHANNELS-1:0] c_first = c_remaining_reg & (~c_remaining_reg + 1'b1);
-  wire c_single = c_first == c_remaining_reg;
-  wire [WIDE_W-1:0] whole_count =
-      ({WIDE_W{c_remaining_reg[0]}} & {5'd0, c_miss_count_reg[0+:3]})
-      + ({WIDE_W{c_remaining_reg[1]}} & {5'd0, c_miss_count_reg[3+:3]})
-      + ({WIDE_W{c_remaining_reg[2]}} & {5'd0, c_miss_count_reg[6+:3]});
-  wire [WIDE_W-1:0] first_count =
-      ({WIDE_W{c_first[0]}} & {5'd0, c_miss_count_reg[0+:3]})
-      | ({WIDE_W{c_first[1]}} & {5'd0, c_miss_count_reg[3+:3]})
-      | ({WIDE_W{c_first[2]}} & {5'd0, c_miss_count_reg[6+:3]});
+  wire c_single = c_single_reg;
+  wire [WIDE_W-1:0] whole_count = {{(WIDE_W - MISSES_W) {1'b0}}, c_whole_count_reg};
+  wire [WIDE_W-1:0] first_count = {5'd0, c_first_count_reg};
   wire [WIDE_W-1:0] free_wide = {{(WIDE_W - COUNT_W) {1'b0}}, free_count};
   reg c_split_reg;
   wire enough_whole = (whole_count <= free_wide) && !c_split_reg;
@@ -226,8 +228,8 @@ module atw_ldc_cache_tag #(
   // The first channel is the lowest one left, so its misses take the same ranks, fill entries
   // and request slots whether it goes alone or with the rest. Only the allocation mask and the
   // count depend on the free-entry compare, which keeps that compare off the rank adders.
-  reg     [       POSITIONS-1:0] whole_alloc;
-  reg     [       POSITIONS-1:0] first_alloc;
+  wire    [       POSITIONS-1:0] whole_alloc = c_whole_alloc_reg;
+  wire    [       POSITIONS-1:0] first_alloc = c_first_alloc_reg;
   reg     [POSITIONS*RANK_W-1:0] c_rank;
   reg     [          RANK_W-1:0] channel_offset;
   reg     [          RANK_W-1:0] channel_rank;
@@ -238,8 +240,6 @@ module atw_ldc_cache_tag #(
     for (lane = 0; lane < CHANNELS; lane = lane + 1) begin
       channel_rank = {RANK_W{1'b0}};
       for (position = lane * BANKS; position < (lane + 1) * BANKS; position = position + 1) begin
-        whole_alloc[position] = c_miss_reg[position] && c_remaining_reg[lane];
-        first_alloc[position] = c_miss_reg[position] && c_first[lane];
         c_rank[position*RANK_W+:RANK_W] = channel_offset + channel_rank;
         channel_rank = channel_rank + {{(RANK_W - 1) {1'b0}}, c_miss_reg[position]};
       end
@@ -273,6 +273,27 @@ module atw_ldc_cache_tag #(
   assign alloc_id    = c_fill_id;
   assign alloc_count = c_fire ? fire_count : {RANK_W{1'b0}};
 
+  // DIRECTORY WRITE
+  // Stage C's writes reach the directory from registers one cycle later, away from the fire
+  // logic. Stage A's read takes a write still waiting there through the bypass. A clear in the
+  // cycle the write lands drops it, because the clear would have come after it.
+  reg [POSITIONS-1:0] dir_write_reg;
+  reg [POSITIONS*INDEX_W-1:0] dir_index_reg;
+  reg [POSITIONS*TAG_W-1:0] dir_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dir_write_reg <= {POSITIONS{1'b0}};
+    end else begin
+      dir_write_reg <= c_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    dir_index_reg <= c_index;
+    dir_tag_reg   <= c_tag;
+  end
+
   // DIRECTORY
   wire [POSITIONS-1:0] a_read_valid;
   wire [POSITIONS*TAG_W-1:0] a_read_tag;
@@ -289,9 +310,10 @@ module atw_ldc_cache_tag #(
       wire [CHANNELS*TAG_W-1:0] read_tag;
 
       for (port = 0; port < CHANNELS; port = port + 1) begin : gen_port
-        assign write_enable[port] = c_write[port*BANKS+bank];
-        assign write_index[port*INDEX_W+:INDEX_W] = c_index[(port*BANKS+bank)*INDEX_W+:INDEX_W];
-        assign write_tag[port*TAG_W+:TAG_W] = c_tag[(port*BANKS+bank)*TAG_W+:TAG_W];
+        assign write_enable[port] = dir_write_reg[port*BANKS+bank] && !dir_clear;
+        assign write_index[port*INDEX_W+:INDEX_W] =
+            dir_index_reg[(port*BANKS+bank)*INDEX_W+:INDEX_W];
+        assign write_tag[port*TAG_W+:TAG_W] = dir_tag_reg[(port*BANKS+bank)*TAG_W+:TAG_W];
         assign read_index[port*INDEX_W+:INDEX_W] = a_index[(port*BANKS+bank)*INDEX_W+:INDEX_W];
         assign a_read_valid[port*BANKS+bank] = read_valid[port];
         assign a_read_tag[(port*BANKS+bank)*TAG_W+:TAG_W] = read_tag[port*TAG_W+:TAG_W];
@@ -318,67 +340,169 @@ module atw_ldc_cache_tag #(
   // BYPASS
   // Stage C writes at most one line per slot in a cycle. Stage A takes the write into its read,
   // and stage B, which may wait behind a partly issued entry, takes it into the view it holds.
-  reg     [      POSITIONS-1:0] a_forward;
-  reg     [POSITIONS*TAG_W-1:0] a_forward_tag;
-  reg     [      POSITIONS-1:0] b_forward;
-  reg     [POSITIONS*TAG_W-1:0] b_forward_tag;
-  reg     [      POSITIONS-1:0] b_stored_valid_next;
-  reg     [POSITIONS*TAG_W-1:0] b_stored_tag_next;
-  reg     [      POSITIONS-1:0] c_hit_next;
-  integer                       writer;
-  integer                       source;
+  // Stage C writes nothing, the misses of its lowest channel, or those of every channel left.
+  // The bypass, hits and miss counts are formed for each of the three, and the fire and
+  // free-entry compares only select one, which keeps them off these paths.
+  localparam OUTCOMES = 3;  // nothing, lowest channel, every channel, from bit 0
+
+  wire [CHANNELS-1:0] b_channels = b_payload_reg[P_CHANNELS+:CHANNELS];
+  wire [CHANNELS-1:0] b_first = b_channels & (~b_channels + 1'b1);
+  wire [OUTCOMES*POSITIONS-1:0] outcome_write = {whole_alloc, first_alloc, {POSITIONS{1'b0}}};
+  wire [OUTCOMES-1:0] outcome_done = {1'b1, c_single, 1'b0};
+  wire [OUTCOMES-1:0] outcome_move = {OUTCOMES{a_valid_reg}}
+      & ({OUTCOMES{!b_valid_reg || !c_valid_reg}} | outcome_done);
+
+  reg [POSITIONS-1:0] a_forward;
+  reg [POSITIONS*TAG_W-1:0] a_forward_tag;
+  reg [POSITIONS-1:0] b_forward;
+  reg [POSITIONS*TAG_W-1:0] b_forward_tag;
+  reg [OUTCOMES*POSITIONS-1:0] outcome_read;  // stage B takes the directory read
+  reg [OUTCOMES*POSITIONS-1:0] outcome_stored_valid;
+  reg [OUTCOMES*POSITIONS*TAG_W-1:0] outcome_stored_tag;
+  reg [OUTCOMES*POSITIONS-1:0] outcome_hit;
+  reg [OUTCOMES*CHANNELS*3-1:0] outcome_miss_count;
+  reg [OUTCOMES*MISSES_W-1:0] outcome_whole_count;
+  reg [OUTCOMES*3-1:0] outcome_first_count;
+  reg [2:0] count;
+  integer outcome;
+  integer writer;
+  integer source;
+  integer channel;
+  integer bank_index;
 
   always @(*) begin
-    for (position = 0; position < POSITIONS; position = position + 1) begin
-      a_forward[position] = 1'b0;
-      b_forward[position] = 1'b0;
-      a_forward_tag[position*TAG_W+:TAG_W] = {TAG_W{1'b0}};
-      b_forward_tag[position*TAG_W+:TAG_W] = {TAG_W{1'b0}};
-      for (writer = 0; writer < CHANNELS; writer = writer + 1) begin
-        source = writer * BANKS + position % BANKS;
-        if (c_write[source]
-            && (c_index[source*INDEX_W+:INDEX_W] == a_index[position*INDEX_W+:INDEX_W])) begin
-          a_forward[position] = 1'b1;
-          a_forward_tag[position*TAG_W+:TAG_W] = c_tag[source*TAG_W+:TAG_W];
+    for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin
+      for (position = 0; position < POSITIONS; position = position + 1) begin
+        a_forward[position] = 1'b0;
+        b_forward[position] = 1'b0;
+        a_forward_tag[position*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+        b_forward_tag[position*TAG_W+:TAG_W] = {TAG_W{1'b0}};
+        for (writer = 0; writer < CHANNELS; writer = writer + 1) begin
+          source = writer * BANKS + position % BANKS;
+          if (dir_write_reg[source]
+              && (dir_index_reg[source*INDEX_W+:INDEX_W] == a_index[position*INDEX_W+:INDEX_W]))
+          begin
+            a_forward[position] = 1'b1;
+            a_forward_tag[position*TAG_W+:TAG_W] = dir_tag_reg[source*TAG_W+:TAG_W];
+          end
         end
-        if (c_write[source]
-            && (c_index[source*INDEX_W+:INDEX_W] == b_index[position*INDEX_W+:INDEX_W])) begin
-          b_forward[position] = 1'b1;
-          b_forward_tag[position*TAG_W+:TAG_W] = c_tag[source*TAG_W+:TAG_W];
+        for (writer = 0; writer < CHANNELS; writer = writer + 1) begin
+          source = writer * BANKS + position % BANKS;
+          if (outcome_write[outcome*POSITIONS+source]
+              && (c_index[source*INDEX_W+:INDEX_W] == a_index[position*INDEX_W+:INDEX_W])) begin
+            a_forward[position] = 1'b1;
+            a_forward_tag[position*TAG_W+:TAG_W] = c_tag[source*TAG_W+:TAG_W];
+          end
+          if (outcome_write[outcome*POSITIONS+source]
+              && (c_index[source*INDEX_W+:INDEX_W] == b_index[position*INDEX_W+:INDEX_W])) begin
+            b_forward[position] = 1'b1;
+            b_forward_tag[position*TAG_W+:TAG_W] = c_tag[source*TAG_W+:TAG_W];
+          end
         end
+
+        // The directory read is the latest input, so it joins after the selection.
+        if (outcome_move[outcome]) begin
+          outcome_read[outcome*POSITIONS+position] = !a_forward[position];
+          outcome_stored_valid[outcome*POSITIONS+position] = a_forward[position];
+          outcome_stored_tag[(outcome*POSITIONS+position)*TAG_W+:TAG_W] =
+              a_forward_tag[position*TAG_W+:TAG_W];
+        end else begin
+          outcome_read[outcome*POSITIONS+position] = 1'b0;
+          outcome_stored_valid[outcome*POSITIONS+position] =
+              b_forward[position] || b_stored_valid_reg[position];
+          outcome_stored_tag[(outcome*POSITIONS+position)*TAG_W+:TAG_W] = b_forward[position]
+              ? b_forward_tag[position*TAG_W+:TAG_W] : b_stored_tag_reg[position*TAG_W+:TAG_W];
+        end
+
+        outcome_hit[outcome*POSITIONS+position] = b_forward[position]
+            ? (b_forward_tag[position*TAG_W+:TAG_W] == b_tag[position*TAG_W+:TAG_W])
+            : (b_stored_valid_reg[position]
+               && (b_stored_tag_reg[position*TAG_W+:TAG_W] == b_tag[position*TAG_W+:TAG_W]));
       end
 
-      if (a_move) begin
-        b_stored_valid_next[position] = a_forward[position] || a_read_valid[position];
-        b_stored_tag_next[position*TAG_W+:TAG_W] = a_forward[position]
-            ? a_forward_tag[position*TAG_W+:TAG_W] : a_read_tag[position*TAG_W+:TAG_W];
-      end else begin
-        b_stored_valid_next[position] = b_forward[position] || b_stored_valid_reg[position];
-        b_stored_tag_next[position*TAG_W+:TAG_W] = b_forward[position]
-            ? b_forward_tag[position*TAG_W+:TAG_W] : b_stored_tag_reg[position*TAG_W+:TAG_W];
+      // Misses per channel, in the whole entry and in its lowest channel
+      outcome_whole_count[outcome*MISSES_W+:MISSES_W] = {MISSES_W{1'b0}};
+      outcome_first_count[outcome*3+:3] = 3'd0;
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+        count = 3'd0;
+        for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+          count = count + {2'b00, b_owner_reg[channel*BANKS+bank_index]
+              && !outcome_hit[outcome*POSITIONS+channel*BANKS+bank_index]};
+        end
+        outcome_miss_count[(outcome*CHANNELS+channel)*3+:3] = count;
+        if (b_channels[channel]) begin
+          outcome_whole_count[outcome*MISSES_W+:MISSES_W] =
+              outcome_whole_count[outcome*MISSES_W+:MISSES_W] + {1'b0, count};
+        end
+        if (b_first[channel]) begin
+          outcome_first_count[outcome*3+:3] = count;
+        end
       end
-
-      c_hit_next[position] = b_forward[position]
-          ? (b_forward_tag[position*TAG_W+:TAG_W] == b_tag[position*TAG_W+:TAG_W])
-          : (b_stored_valid_reg[position]
-             && (b_stored_tag_reg[position*TAG_W+:TAG_W] == b_tag[position*TAG_W+:TAG_W]));
     end
   end
 
-  // MISSES PER CHANNEL
-  reg     [CHANNELS*3-1:0] c_miss_count_next;
-  reg     [           2:0] count;
-  integer                  channel;
-  integer                  bank_index;
+  // OUTCOME OF STAGE C
+  wire [OUTCOMES-1:0] c_outcome = {c_fire && enough_whole, c_fire && !enough_whole, !c_fire};
+  reg [POSITIONS-1:0] b_read;
+  reg [POSITIONS-1:0] b_kept_valid;
+  reg [POSITIONS*TAG_W-1:0] b_kept_tag;
+  reg [POSITIONS-1:0] b_stored_valid_next;
+  reg [POSITIONS*TAG_W-1:0] b_stored_tag_next;
+  reg [POSITIONS-1:0] c_hit_next;
+  reg [CHANNELS*3-1:0] c_miss_count_next;
+  reg [MISSES_W-1:0] b_whole_count;
+  reg [2:0] b_first_count;
 
   always @(*) begin
-    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
-      count = 3'd0;
-      for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
-        count = count + {2'b00, b_owner_reg[channel*BANKS+bank_index]
-            && !c_hit_next[channel*BANKS+bank_index]};
+    b_read = {POSITIONS{1'b0}};
+    b_kept_valid = {POSITIONS{1'b0}};
+    b_kept_tag = {(POSITIONS * TAG_W) {1'b0}};
+    c_hit_next = {POSITIONS{1'b0}};
+    c_miss_count_next = {(CHANNELS * 3) {1'b0}};
+    b_whole_count = {MISSES_W{1'b0}};
+    b_first_count = 3'd0;
+    for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin
+      if (c_outcome[outcome]) begin
+        b_read = b_read | outcome_read[outcome*POSITIONS+:POSITIONS];
+        b_kept_valid = b_kept_valid | outcome_stored_valid[outcome*POSITIONS+:POSITIONS];
+        b_kept_tag = b_kept_tag | outcome_stored_tag[outcome*POSITIONS*TAG_W+:POSITIONS*TAG_W];
+        c_hit_next = c_hit_next | outcome_hit[outcome*POSITIONS+:POSITIONS];
+        c_miss_count_next = c_miss_count_next | outcome_miss_count[outcome*CHANNELS*3+:CHANNELS*3];
+        b_whole_count = b_whole_count | outcome_whole_count[outcome*MISSES_W+:MISSES_W];
+        b_first_count = b_first_count | outcome_first_count[outcome*3+:3];
       end
-      c_miss_count_next[channel*3+:3] = count;
+    end
+
+    for (position = 0; position < POSITIONS; position = position + 1) begin
+      b_stored_valid_next[position] = b_read[position]
+          ? a_read_valid[position] : b_kept_valid[position];
+      b_stored_tag_next[position*TAG_W+:TAG_W] = b_read[position]
+          ? a_read_tag[position*TAG_W+:TAG_W] : b_kept_tag[position*TAG_W+:TAG_W];
+    end
+  end
+
+  // MISSES LEFT
+  // Taken from stage B with the entry, and reduced by the lowest channel when it goes alone.
+  wire [CHANNELS-1:0] c_rest = c_remaining_reg & ~c_first;
+  wire [CHANNELS-1:0] c_rest_first = c_rest & (~c_rest + 1'b1);
+  reg [2:0] rest_first_count;
+  reg [POSITIONS-1:0] b_whole_alloc;
+  reg [POSITIONS-1:0] b_first_alloc;
+  reg [POSITIONS-1:0] rest_first_alloc;
+
+  always @(*) begin
+    rest_first_count = 3'd0;
+    for (channel = 0; channel < CHANNELS; channel = channel + 1) begin
+      if (c_rest_first[channel]) begin
+        rest_first_count = c_miss_count_reg[channel*3+:3];
+      end
+    end
+    for (position = 0; position < POSITIONS; position = position + 1) begin
+      b_whole_alloc[position] = b_owner_reg[position] && !c_hit_next[position]
+          && b_channels[position/BANKS];
+      b_first_alloc[position] = b_owner_reg[position] && !c_hit_next[position]
+          && b_first[position/BANKS];
+      rest_first_alloc[position] = c_miss_reg[position] && c_rest_first[position/BANKS];
     end
   end
 
@@ -434,8 +558,39 @@ module atw_ldc_cache_tag #(
     end
   end
 
+  // An empty set of channels counts as single, as c_first then equals it.
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      c_whole_count_reg <= {MISSES_W{1'b0}};
+      c_first_count_reg <= 3'd0;
+      c_whole_alloc_reg <= {POSITIONS{1'b0}};
+      c_first_alloc_reg <= {POSITIONS{1'b0}};
+      c_single_reg      <= 1'b1;
+    end else if (b_move) begin
+      c_whole_count_reg <= b_whole_count;
+      c_first_count_reg <= b_first_count;
+      c_whole_alloc_reg <= b_whole_alloc;
+      c_first_alloc_reg <= b_first_alloc;
+      c_single_reg      <= b_first == b_channels;
+    end else if (c_fire && enough_whole) begin
+      c_whole_count_reg <= {MISSES_W{1'b0}};
+      c_first_count_reg <= 3'd0;
+      c_whole_alloc_reg <= {POSITIONS{1'b0}};
+      c_first_alloc_reg <= {POSITIONS{1'b0}};
+      c_single_reg      <= 1'b1;
+    end else if (c_fire) begin
+      c_whole_count_reg <= c_whole_count_reg - {{(MISSES_W - 3) {1'b0}}, c_first_count_reg};
+      c_first_count_reg <= rest_first_count;
+      c_whole_alloc_reg <= c_whole_alloc_reg & ~c_first_alloc_reg;
+      c_first_alloc_reg <= rest_first_alloc;
+      c_single_reg      <= c_rest_first == c_rest;
+    end
+  end
+
   // FILL REQUEST RING
-  // Holds at most one request per busy fill entry, so it cannot overflow.
+  // Holds at most one request per busy fill entry, so it cannot overflow. The requests of a fire
+  // are written into the ring from registers one cycle later, so the slot selects and data come
+  // from flops. The read in that cycle takes a request still waiting there from those registers.
   reg [REQUEST_W-1:0] request_ring_reg[0:RING-1];
   reg [FILL_ID_W-1:0] request_head_reg;
   reg [FILL_ID_W-1:0] request_tail_reg;
@@ -472,21 +627,39 @@ module atw_ldc_cache_tag #(
     end
   end
 
+  // RING WRITE
+  reg [          POSITIONS-1:0] write_fire_reg;
+  reg [POSITIONS*REQUEST_W-1:0] write_request_reg;
+  reg [          FILL_ID_W-1:0] write_tail_reg;
+  reg [               RING-1:0] write_start_reg;  // slot of rank 0, one-hot
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      write_fire_reg <= {POSITIONS{1'b0}};
+    end else begin
+      write_fire_reg <= rank_fire;
+    end
+  end
+
+  always @(posedge clk) begin
+    write_request_reg <= rank_request;
+    write_tail_reg    <= request_tail_reg;
+    write_start_reg   <= {{(RING - 1) {1'b0}}, 1'b1} << request_tail_reg;
+  end
+
   reg     [          RING-1:0] slot_write;
   reg     [RING*REQUEST_W-1:0] slot_data;
-  reg     [     FILL_ID_W-1:0] slot_rank;
   integer                      slot;
   integer                      ring_slot;
 
   always @(*) begin
     for (slot = 0; slot < RING; slot = slot + 1) begin
-      slot_rank = slot[FILL_ID_W-1:0] - request_tail_reg;
       slot_write[slot] = 1'b0;
       slot_data[slot*REQUEST_W+:REQUEST_W] = {REQUEST_W{1'b0}};
       for (rank_index = 0; rank_index < POSITIONS; rank_index = rank_index + 1) begin
-        if ((rank_index < RING) && (slot_rank == rank_index[FILL_ID_W-1:0])) begin
-          slot_write[slot] = rank_fire[rank_index];
-          slot_data[slot*REQUEST_W+:REQUEST_W] = rank_request[rank_index*REQUEST_W+:REQUEST_W];
+        if ((rank_index < RING) && write_start_reg[(slot+RING*POSITIONS-rank_index)%RING]) begin
+          slot_write[slot] = write_fire_reg[rank_index];
+          slot_data[slot*REQUEST_W+:REQUEST_W] = write_request_reg[rank_index*REQUEST_W+:REQUEST_W];
         end
       end
     end
@@ -520,9 +693,23 @@ module atw_ldc_cache_tag #(
     end
   end
 
+  // RING READ
+  wire [FILL_ID_W-1:0] head_rank = request_head_reg - write_tail_reg;
+  reg  [REQUEST_W-1:0] head_request;
+
+  always @(*) begin
+    head_request = request_ring_reg[request_head_reg];
+    for (rank_index = 0; rank_index < POSITIONS; rank_index = rank_index + 1) begin
+      if ((rank_index < RING) && (head_rank == rank_index[FILL_ID_W-1:0])
+          && write_fire_reg[rank_index]) begin
+        head_request = write_request_reg[rank_index*REQUEST_W+:REQUEST_W];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (request_load) begin
-      request_reg <= request_ring_reg[request_head_reg];
+      request_reg <= head_request;
     end
   end
 

@@ -31,9 +31,14 @@ module atw_ldc_regs_check #(
   localparam LIMIT_W = SUM_W - AXI_ADDR_WIDTH;
   localparam SRC_PRODUCT_W = BLOCK_W + SIZE_W;
   localparam MESH_PRODUCT_W = BLOCK_W + CELLS_W;
+  localparam SRC_SPLIT = SIZE_W / 3;  // row bits in each source partial product
+  localparam MESH_SPLIT = 5;  // row bits in the low mesh partial product
+  localparam SRC_PART_W = BLOCK_W + SRC_SPLIT;
+  localparam MESH_LOW_PART_W = BLOCK_W + MESH_SPLIT;
+  localparam MESH_HIGH_PART_W = MESH_PRODUCT_W - MESH_SPLIT;
   localparam RULES = 7;
   localparam RULE_W = 8;
-  localparam STAGES = 5;
+  localparam STAGES = 6;
 
   localparam [SIZE_W:0] MAX_SIZE = 13'd2048;
   localparam [LIMIT_W-1:0] LIMIT_ONE = {{(LIMIT_W - 1) {1'b0}}, 1'b1};
@@ -120,42 +125,65 @@ module atw_ldc_regs_check #(
     mesh_aligned_reg <= (mesh_base[5:0] == 6'd0) && (mesh_pitch[5:0] == 6'd0);
   end
 
-  // STAGE 2: EXTENT PRODUCTS AND MESH PITCH
+  // STAGE 2: PARTIAL PRODUCTS AND MESH PITCH
   // A row of NX = cells + 1 points needs ceil(NX / 4) = floor(cells / 4) + 1 bursts.
+  // Both extent products are split by rows into partial products that stage 3 adds. A whole
+  // product in one cycle left too little slack, and the commit holds the bus until done anyway.
   reg [RULES-1:0] stage2_ok_reg;
-  reg [SRC_PRODUCT_W-1:0] src_product_reg;
-  reg [MESH_PRODUCT_W-1:0] mesh_product_reg;
+  reg [SRC_PART_W-1:0] src_low_part_reg;
+  reg [SRC_PART_W-1:0] src_middle_part_reg;
+  reg [SRC_PART_W-1:0] src_high_part_reg;
+  reg [MESH_LOW_PART_W-1:0] mesh_low_part_reg;
+  reg [MESH_HIGH_PART_W-1:0] mesh_high_part_reg;
 
   always @(posedge clk) begin
     stage2_ok_reg <= stage1_ok_reg;
     stage2_ok_reg[RULE_MESH_LAYOUT] <= mesh_aligned_reg &&
         (mesh_blocks_reg > {7'd0, cell_groups_reg});
-    src_product_reg <= src_blocks_reg * src_rows_reg;
-    mesh_product_reg <= mesh_blocks_reg * mesh_rows_reg;
+    src_low_part_reg <= src_blocks_reg * src_rows_reg[SRC_SPLIT-1:0];
+    src_middle_part_reg <= src_blocks_reg * src_rows_reg[2*SRC_SPLIT-1:SRC_SPLIT];
+    src_high_part_reg <= src_blocks_reg * src_rows_reg[SIZE_W-1:2*SRC_SPLIT];
+    mesh_low_part_reg <= mesh_blocks_reg * mesh_rows_reg[MESH_SPLIT-1:0];
+    mesh_high_part_reg <= mesh_blocks_reg * mesh_rows_reg[CELLS_W-1:MESH_SPLIT];
+  end
+
+  // STAGE 3: EXTENT PRODUCTS
+  reg [RULES-1:0] stage3_ok_reg;
+  reg [SRC_PRODUCT_W-1:0] src_product_reg;
+  reg [MESH_PRODUCT_W-1:0] mesh_product_reg;
+
+  always @(posedge clk) begin
+    stage3_ok_reg <= stage2_ok_reg;
+    src_product_reg <= {{(SRC_PRODUCT_W - SRC_PART_W) {1'b0}}, src_low_part_reg} +
+        {{(SRC_PRODUCT_W - SRC_PART_W - SRC_SPLIT) {1'b0}}, src_middle_part_reg,
+         {SRC_SPLIT{1'b0}}} +
+        {src_high_part_reg, {(2 * SRC_SPLIT) {1'b0}}};
+    mesh_product_reg <= {{(MESH_PRODUCT_W - MESH_LOW_PART_W) {1'b0}}, mesh_low_part_reg} +
+        {mesh_high_part_reg, {MESH_SPLIT{1'b0}}};
   end
 
   // EXTENTS IN BYTES
   wire [HALF_W-1:0] src_extent = {src_product_reg, 6'd0};
   wire [HALF_W-1:0] mesh_extent = {{(HALF_W - MESH_PRODUCT_W - 6) {1'b0}}, mesh_product_reg, 6'd0};
 
-  // STAGE 3: LOW HALF OF BASE PLUS EXTENT
-  reg  [ RULES-1:0] stage3_ok_reg;
+  // STAGE 4: LOW HALF OF BASE PLUS EXTENT
+  reg  [ RULES-1:0] stage4_ok_reg;
   reg  [  HALF_W:0] src_low_reg;
   reg  [  HALF_W:0] mesh_low_reg;
 
   always @(posedge clk) begin
-    stage3_ok_reg <= stage2_ok_reg;
+    stage4_ok_reg <= stage3_ok_reg;
     src_low_reg   <= {1'b0, src_base[HALF_W-1:0]} + {1'b0, src_extent};
     mesh_low_reg  <= {1'b0, mesh_base[HALF_W-1:0]} + {1'b0, mesh_extent};
   end
 
-  // STAGE 4: HIGH HALF WITH CARRY
-  reg [RULES-1:0] stage4_ok_reg;
+  // STAGE 5: HIGH HALF WITH CARRY
+  reg [RULES-1:0] stage5_ok_reg;
   reg [SUM_W-1:0] src_end_reg;
   reg [SUM_W-1:0] mesh_end_reg;
 
   always @(posedge clk) begin
-    stage4_ok_reg <= stage3_ok_reg;
+    stage5_ok_reg <= stage4_ok_reg;
     src_end_reg[HALF_W-1:0] <= src_low_reg[HALF_W-1:0];
     src_end_reg[SUM_W-1:HALF_W] <= {1'b0, src_base[BASE_W-1:HALF_W]} +
         {{HALF_W{1'b0}}, src_low_reg[HALF_W]};
@@ -164,7 +192,7 @@ module atw_ldc_regs_check #(
         {{HALF_W{1'b0}}, mesh_low_reg[HALF_W]};
   end
 
-  // STAGE 5: ADDRESS LIMIT AND FIRST FAILING RULE
+  // STAGE 6: ADDRESS LIMIT AND FIRST FAILING RULE
   // An extent may end exactly at 2^AXI_ADDR_WIDTH but not past it.
   wire [LIMIT_W-1:0] src_end_high = src_end_reg[SUM_W-1:AXI_ADDR_WIDTH];
   wire [LIMIT_W-1:0] mesh_end_high = mesh_end_reg[SUM_W-1:AXI_ADDR_WIDTH];
@@ -176,7 +204,7 @@ module atw_ldc_regs_check #(
   reg [RULE_W-1:0] first_rule;
 
   always @(*) begin
-    rule_ok = stage4_ok_reg;
+    rule_ok = stage5_ok_reg;
     rule_ok[RULE_SRC_EXTENT] = (src_end_high == {LIMIT_W{1'b0}}) ||
         ((src_end_high == LIMIT_ONE) && src_end_low_zero);
     rule_ok[RULE_MESH_EXTENT] = (mesh_end_high == {LIMIT_W{1'b0}}) ||

@@ -7,47 +7,61 @@ module atw_ldc_regs_chk #(
     parameter int SET_W = 2 * AXI_ADDR_WIDTH + 2 * `ATW_LDC_PITCH_W + 4 * `ATW_LDC_COORD_W +
         `ATW_LDC_GRID_LOG2_W + `ATW_LDC_RGB_W,
     parameter int COUNTERS = `ATW_LDC_COUNTERS,
-    parameter int IRQ_W = `ATW_LDC_IRQ_SOURCES
+    parameter int IRQ_W = `ATW_LDC_IRQ_SOURCES,
+    // Operands of the extent products in atw_ldc_regs_check
+    parameter int BLOCK_W = `ATW_LDC_PITCH_W - 6,
+    parameter int SRC_ROWS_W = `ATW_LDC_COORD_W,
+    parameter int MESH_ROWS_W = 9
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                s_apb_psel,
-    input logic                s_apb_penable,
-    input logic                s_apb_pwrite,
-    input logic [        11:0] s_apb_paddr,
-    input logic [        31:0] s_apb_pwdata,
-    input logic [         3:0] s_apb_pstrb,
-    input logic [        31:0] s_apb_prdata,
-    input logic                s_apb_pready,
-    input logic                s_apb_pslverr,
-    input logic                vsync_pulse,
-    input logic                set_apply,
-    input logic                ev_abort_done,
-    input logic                ev_soft_reset,
-    input logic                ctrl_enable,
-    input logic                abort_request,
-    input logic                soft_reset_request,
-    input logic                set_due,
-    input logic                irq,
-    input logic                abort_running,
-    input logic                soft_running,
-    input logic                commit_busy,
-    input logic                commit_accept,
-    input logic                commit_reject,
-    input logic                validate_done,
-    input logic [         1:0] result,
-    input logic [         7:0] rule,
-    input logic [   IRQ_W-1:0] irq_raw,
-    input logic [   IRQ_W-1:0] irq_enable,
-    input logic [        31:0] counters          [COUNTERS],
-    input logic [COUNTERS-1:0] counter_clear,
-    input logic                set_pending,
-    input logic [   SET_W-1:0] pending_set,
-    input logic [   SET_W-1:0] due_set,
-    input logic [   SET_W-1:0] active_set
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           s_apb_psel,
+    input logic                           s_apb_penable,
+    input logic                           s_apb_pwrite,
+    input logic [                   11:0] s_apb_paddr,
+    input logic [                   31:0] s_apb_pwdata,
+    input logic [                    3:0] s_apb_pstrb,
+    input logic [                   31:0] s_apb_prdata,
+    input logic                           s_apb_pready,
+    input logic                           s_apb_pslverr,
+    input logic                           vsync_pulse,
+    input logic                           set_apply,
+    input logic                           ev_abort_done,
+    input logic                           ev_soft_reset,
+    input logic                           ctrl_enable,
+    input logic                           abort_request,
+    input logic                           soft_reset_request,
+    input logic                           set_due,
+    input logic                           irq,
+    input logic                           abort_running,
+    input logic                           soft_running,
+    input logic                           commit_busy,
+    input logic                           commit_accept,
+    input logic                           commit_reject,
+    input logic                           validate_start,
+    input logic                           validate_done,
+    input logic                           product_valid,
+    input logic [            BLOCK_W-1:0] src_blocks,
+    input logic [         SRC_ROWS_W-1:0] src_rows,
+    input logic [ BLOCK_W+SRC_ROWS_W-1:0] src_product,
+    input logic [            BLOCK_W-1:0] mesh_blocks,
+    input logic [        MESH_ROWS_W-1:0] mesh_rows,
+    input logic [BLOCK_W+MESH_ROWS_W-1:0] mesh_product,
+    input logic [                    1:0] result,
+    input logic [                    7:0] rule,
+    input logic [              IRQ_W-1:0] irq_raw,
+    input logic [              IRQ_W-1:0] irq_enable,
+    input logic [                   31:0] counters          [COUNTERS],
+    input logic [           COUNTERS-1:0] counter_clear,
+    input logic                           set_pending,
+    input logic [              SET_W-1:0] pending_set,
+    input logic [              SET_W-1:0] due_set,
+    input logic [              SET_W-1:0] active_set
 );
 
   localparam int MAX_WAIT_STATES = 8;
+  localparam int VALIDATION_CYCLES = 6;
+  localparam int PRODUCT_CYCLES = 2;
   localparam int WORD_W = 32;
   localparam logic [1:0] RESULT_REJECTED = 2'd3;
 
@@ -139,6 +153,36 @@ module atw_ldc_regs_chk #(
       {pending_set, due_set, active_set}
   ))
   else $error("atw_ldc_regs: rejected commit changed a configuration set");
+
+  // VALIDATION
+  a_validation_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) validate_start |-> ##VALIDATION_CYCLES
+      validate_done)
+  else $error("atw_ldc_regs: validation not done %0d cycles after its start", VALIDATION_CYCLES);
+
+  a_validation_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) validate_done |-> $past(
+      validate_start, VALIDATION_CYCLES
+  ))
+  else $error("atw_ldc_regs: validation done without a start %0d cycles before", VALIDATION_CYCLES);
+
+  // The extent products are added up from partial products over two stages.
+  logic [ BLOCK_W+SRC_ROWS_W-1:0] src_product_expected;
+  logic [BLOCK_W+MESH_ROWS_W-1:0] mesh_product_expected;
+  assign src_product_expected  = src_blocks * src_rows;
+  assign mesh_product_expected = mesh_blocks * mesh_rows;
+
+  a_src_product :
+  assert property (@(posedge clk) disable iff (!rst_n) product_valid |-> src_product == $past(
+      src_product_expected, PRODUCT_CYCLES
+  ))
+  else $error("atw_ldc_regs: source extent product differs from its operands");
+
+  a_mesh_product :
+  assert property (@(posedge clk) disable iff (!rst_n) product_valid |-> mesh_product == $past(
+      mesh_product_expected, PRODUCT_CYCLES
+  ))
+  else $error("atw_ldc_regs: mesh extent product differs from its operands");
 
   // SETS
   a_pending_only_on_commit :
@@ -304,7 +348,15 @@ bind atw_ldc_regs atw_ldc_regs_chk #(
     .commit_busy       (commit_busy_reg),
     .commit_accept     (commit_accept),
     .commit_reject     (commit_reject),
+    .validate_start    (validate_start),
     .validate_done     (validate_done),
+    .product_valid     (u_config.u_check.stage_valid_reg[2]),
+    .src_blocks        (u_config.u_check.src_blocks_reg),
+    .src_rows          (u_config.u_check.src_rows_reg),
+    .src_product       (u_config.u_check.src_product_reg),
+    .mesh_blocks       (u_config.u_check.mesh_blocks_reg),
+    .mesh_rows         (u_config.u_check.mesh_rows_reg),
+    .mesh_product      (u_config.u_check.mesh_product_reg),
     .result            (result_reg),
     .rule              (rule_reg),
     .irq_raw           (irq_raw_reg),
