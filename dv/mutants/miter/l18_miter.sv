@@ -263,6 +263,18 @@ module l18_miter #(
   endgenerate
 
   wire registers_equal = (gold.a_valid_reg == gate.a_valid_reg) &&
+      (gold.c_whole_count_reg == gate.c_whole_count_reg) &&
+      (gold.c_first_count_reg == gate.c_first_count_reg) &&
+      (gold.c_whole_alloc_reg == gate.c_whole_alloc_reg) &&
+      (gold.c_first_alloc_reg == gate.c_first_alloc_reg) &&
+      (gold.c_single_reg == gate.c_single_reg) &&
+      (gold.dir_write_reg == gate.dir_write_reg) &&
+      (gold.dir_index_reg == gate.dir_index_reg) &&
+      (gold.dir_tag_reg == gate.dir_tag_reg) &&
+      (gold.write_fire_reg == gate.write_fire_reg) &&
+      (gold.write_request_reg == gate.write_request_reg) &&
+      (gold.write_tail_reg == gate.write_tail_reg) &&
+      (gold.write_start_reg == gate.write_start_reg) &&
       (gold.b_valid_reg == gate.b_valid_reg) &&
       (gold.c_valid_reg == gate.c_valid_reg) &&
       (gold.a_payload_reg == gate.a_payload_reg) &&
