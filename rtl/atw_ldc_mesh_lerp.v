@@ -30,6 +30,10 @@ module atw_ldc_mesh_lerp #(
   // of the final rounding through the base S * column0.
   reg [DELTA_W-1:0] delta_1_reg;
   reg [COLUMN_W-1:0] column0_1_reg;
+
+  // Every field's interpolator keeps its own copy of fx. Merged into one
+  // register, its fan-out to all the partial products missed the clock.
+  (* keep *)
   reg [5:0] fx_1_reg;
 
   always @(posedge clk) begin

@@ -606,6 +606,9 @@ module atw_ldc_mesh_rows #(
   reg                     column_valid_3_reg;
   reg                     column_closes_3_reg;
   reg                     column_poison_3_reg;
+  reg                     column_valid_4_reg;
+  reg                     column_closes_4_reg;
+  reg                     column_poison_4_reg;
   reg  [             2:0] grid_log2_reg;
   wire [COLUMN_SET_W-1:0] column_value;
 
@@ -614,10 +617,12 @@ module atw_ldc_mesh_rows #(
       column_valid_1_reg <= 1'b0;
       column_valid_2_reg <= 1'b0;
       column_valid_3_reg <= 1'b0;
+      column_valid_4_reg <= 1'b0;
     end else begin
       column_valid_1_reg <= column_arrives;
       column_valid_2_reg <= column_valid_1_reg;
       column_valid_3_reg <= column_valid_2_reg;
+      column_valid_4_reg <= column_valid_3_reg;
     end
   end
 
@@ -636,6 +641,8 @@ module atw_ldc_mesh_rows #(
     column_poison_2_reg <= column_poison_1_reg;
     column_closes_3_reg <= column_closes_2_reg;
     column_poison_3_reg <= column_poison_2_reg;
+    column_closes_4_reg <= column_closes_3_reg;
+    column_poison_4_reg <= column_poison_3_reg;
   end
 
   genvar field;
@@ -714,7 +721,14 @@ module atw_ldc_mesh_rows #(
         step_3_reg <= {step_high, low_product_2_reg[LOW_W-1:0]};
       end
 
-      assign column_value[COLUMN_LSB+:COLUMN_W] = base_3_reg + step_3_reg;
+      // Stage 4: column value
+      reg [COLUMN_W-1:0] column_4_reg;
+
+      always @(posedge clk) begin
+        column_4_reg <= base_3_reg + step_3_reg;
+      end
+
+      assign column_value[COLUMN_LSB+:COLUMN_W] = column_4_reg;
     end
   endgenerate
 
@@ -723,12 +737,12 @@ module atw_ldc_mesh_rows #(
   reg  [COLUMN_SET_W-1:0] left_column_reg;
   reg                     left_poison_reg;
 
-  wire                    cell_push = column_valid_3_reg && column_closes_3_reg;
+  wire                    cell_push = column_valid_4_reg && column_closes_4_reg;
 
   always @(posedge clk) begin
-    if (column_valid_3_reg) begin
+    if (column_valid_4_reg) begin
       left_column_reg <= column_value;
-      left_poison_reg <= column_poison_3_reg;
+      left_poison_reg <= column_poison_4_reg;
     end
   end
 
@@ -751,7 +765,7 @@ module atw_ldc_mesh_rows #(
       .rst_n  (cell_fifo_rst_n),
       .s_valid(cell_push),
       .s_ready(cell_fifo_ready),
-      .s_data ({left_poison_reg || column_poison_3_reg, column_value, left_column_reg}),
+      .s_data ({left_poison_reg || column_poison_4_reg, column_value, left_column_reg}),
       .m_valid(m_cell_valid),
       .m_ready(m_cell_ready),
       .m_data (cell_fifo_data),
@@ -765,7 +779,7 @@ module atw_ldc_mesh_rows #(
   assign rows_idle = !req_valid_reg && (outstanding_reg == {OUTSTANDING_W{1'b0}})
       && (stage_count_reg == {(STAGE_POINTER_W + 1) {1'b0}}) && !walk_active_reg
       && (tag_valid_reg == 2'b00) && !column_valid_1_reg && !column_valid_2_reg
-      && !column_valid_3_reg && !m_cell_valid
+      && !column_valid_3_reg && !column_valid_4_reg && !m_cell_valid
       && (cell_reserved_reg == {CELL_LEVEL_W{1'b0}});
 
 endmodule

@@ -457,17 +457,45 @@ module atw_ldc_regs #(
 
   // COUNTERS
   // Saturating at all ones. An event in the cycle of a clear restarts the count from it.
+  // Events are counted one cycle late, from a register, to keep their decode off the adder.
+  // A clear therefore drops the event registered in the cycle before it.
+  reg [COUNTERS-1:0] counter_event;
+  reg [COUNTERS-1:0] counter_event_reg;
   reg [STEP_W-1:0] counter_step[0:COUNTERS-1];
   reg [WORD_W:0] counter_sum[0:COUNTERS-1];
   reg [COUNTERS-1:0] counter_clear;
 
   always @(*) begin
-    counter_step[`ATW_LDC_COUNTER_FRAMES_DONE]  = ev_frame_done ? STEP_EVENT : {STEP_W{1'b0}};
-    counter_step[`ATW_LDC_COUNTER_FRAMES_LATE]  = ev_frame_cut ? STEP_EVENT : {STEP_W{1'b0}};
-    counter_step[`ATW_LDC_COUNTER_READ_ERRORS]  = line_error ? STEP_EVENT : {STEP_W{1'b0}};
-    counter_step[`ATW_LDC_COUNTER_MESH_ERRORS]  = mesh_error ? STEP_EVENT : {STEP_W{1'b0}};
-    counter_step[`ATW_LDC_COUNTER_SOURCE_BYTES] = ev_fill_issued ? STEP_BURST : {STEP_W{1'b0}};
-    counter_step[`ATW_LDC_COUNTER_MESH_BYTES]   = ev_mesh_issued ? STEP_BURST : {STEP_W{1'b0}};
+    counter_event = {COUNTERS{1'b0}};
+    counter_event[`ATW_LDC_COUNTER_FRAMES_DONE] = ev_frame_done;
+    counter_event[`ATW_LDC_COUNTER_FRAMES_LATE] = ev_frame_cut;
+    counter_event[`ATW_LDC_COUNTER_READ_ERRORS] = line_error;
+    counter_event[`ATW_LDC_COUNTER_MESH_ERRORS] = mesh_error;
+    counter_event[`ATW_LDC_COUNTER_SOURCE_BYTES] = ev_fill_issued;
+    counter_event[`ATW_LDC_COUNTER_MESH_BYTES] = ev_mesh_issued;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counter_event_reg <= {COUNTERS{1'b0}};
+    end else begin
+      counter_event_reg <= counter_event;
+    end
+  end
+
+  always @(*) begin
+    counter_step[`ATW_LDC_COUNTER_FRAMES_DONE] =
+        counter_event_reg[`ATW_LDC_COUNTER_FRAMES_DONE] ? STEP_EVENT : {STEP_W{1'b0}};
+    counter_step[`ATW_LDC_COUNTER_FRAMES_LATE] =
+        counter_event_reg[`ATW_LDC_COUNTER_FRAMES_LATE] ? STEP_EVENT : {STEP_W{1'b0}};
+    counter_step[`ATW_LDC_COUNTER_READ_ERRORS] =
+        counter_event_reg[`ATW_LDC_COUNTER_READ_ERRORS] ? STEP_EVENT : {STEP_W{1'b0}};
+    counter_step[`ATW_LDC_COUNTER_MESH_ERRORS] =
+        counter_event_reg[`ATW_LDC_COUNTER_MESH_ERRORS] ? STEP_EVENT : {STEP_W{1'b0}};
+    counter_step[`ATW_LDC_COUNTER_SOURCE_BYTES] =
+        counter_event_reg[`ATW_LDC_COUNTER_SOURCE_BYTES] ? STEP_BURST : {STEP_W{1'b0}};
+    counter_step[`ATW_LDC_COUNTER_MESH_BYTES] =
+        counter_event_reg[`ATW_LDC_COUNTER_MESH_BYTES] ? STEP_BURST : {STEP_W{1'b0}};
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
       counter_clear[counter] = ev_soft_reset || (counter_clear_write && write_bits[counter]);
       counter_sum[counter] = {1'b0, counter_reg[counter]} +
@@ -483,7 +511,7 @@ module atw_ldc_regs #(
     end else begin
       for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
         if (counter_clear[counter]) begin
-          counter_reg[counter] <= {{(WORD_W - STEP_W) {1'b0}}, counter_step[counter]};
+          counter_reg[counter] <= {WORD_W{1'b0}};
         end else if (counter_sum[counter][WORD_W]) begin
           counter_reg[counter] <= {WORD_W{1'b1}};
         end else begin

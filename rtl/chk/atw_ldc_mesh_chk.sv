@@ -53,6 +53,8 @@ module atw_ldc_mesh_chk #(
     input logic       column_closes_2,
     input logic       column_valid_3,
     input logic       column_closes_3,
+    input logic       column_valid_4,
+    input logic       column_closes_4,
     input logic [5:0] fy_gx,
     input logic [5:0] fy_gy,
     input logic [5:0] fy_rx,
@@ -196,7 +198,8 @@ module atw_ldc_mesh_chk #(
   int columns_closing;
 
   assign columns_closing = int'(column_valid_1 && column_closes_1)
-      + int'(column_valid_2 && column_closes_2) + int'(column_valid_3 && column_closes_3);
+      + int'(column_valid_2 && column_closes_2) + int'(column_valid_3 && column_closes_3)
+      + int'(column_valid_4 && column_closes_4);
 
   // PREVIOUS CYCLE
   // Copies of the last sample
@@ -342,8 +345,12 @@ module atw_ldc_mesh_chk #(
 
   a_column_stage_flushed :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=>
-      !column_valid_1 && !column_valid_2 && !column_valid_3)
+      !column_valid_1 && !column_valid_2 && !column_valid_3 && !column_valid_4)
   else $error("atw_ldc_mesh: column stage holds a column after flush");
+
+  a_column_value_follows_step :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) column_valid_3 |=> column_valid_4)
+  else $error("atw_ldc_mesh: column lost between the step and the column value");
 
   a_cell_matches_pixel :
   assert property (@(posedge clk) disable iff (!rst_n || flush) cell_pop |->
@@ -445,6 +452,8 @@ bind atw_ldc_mesh atw_ldc_mesh_chk #(
     .column_closes_2(u_rows.column_closes_2_reg),
     .column_valid_3 (u_rows.column_valid_3_reg),
     .column_closes_3(u_rows.column_closes_3_reg),
+    .column_valid_4 (u_rows.column_valid_4_reg),
+    .column_closes_4(u_rows.column_closes_4_reg),
     .fy_gx          (u_rows.gen_field[0].fy_1_reg),
     .fy_gy          (u_rows.gen_field[1].fy_1_reg),
     .fy_rx          (u_rows.gen_field[2].fy_1_reg),

@@ -53,6 +53,7 @@ module atw_ldc_regs_chk #(
     input logic [              IRQ_W-1:0] irq_enable,
     input logic [                   31:0] counters          [COUNTERS],
     input logic [           COUNTERS-1:0] counter_clear,
+    input logic [           COUNTERS-1:0] counter_event,
     input logic                           set_pending,
     input logic [              SET_W-1:0] pending_set,
     input logic [              SET_W-1:0] due_set,
@@ -278,11 +279,13 @@ module atw_ldc_regs_chk #(
   // between the iterations of a generate loop.
   logic [WORD_W-1:0] counters_previous[COUNTERS];
   logic [COUNTERS-1:0] counter_clear_previous;
+  logic [COUNTERS-1:0] counter_event_previous;
   logic previous_valid;
 
   always_ff @(posedge clk) begin
     counters_previous <= counters;
     counter_clear_previous <= counter_clear;
+    counter_event_previous <= counter_event;
     previous_valid <= rst_n;
   end
 
@@ -310,6 +313,16 @@ module atw_ldc_regs_chk #(
           count_previous == {WORD_W{1'b1}} && !counter_clear_previous[index] |->
           count == {WORD_W{1'b1}})
       else $error("atw_ldc_regs: counter %0d wrapped", index);
+
+      a_counter_cleared :
+      assert property (@(posedge clk) disable iff (!rst_n) previous_valid &&
+          counter_clear_previous[index] |-> count == {WORD_W{1'b0}})
+      else $error("atw_ldc_regs: counter %0d reads %0d after its clear", index, count);
+
+      a_counter_rises_on_event :
+      assert property (@(posedge clk) disable iff (!rst_n) previous_valid &&
+          count > count_previous |-> counter_event_previous[index])
+      else $error("atw_ldc_regs: counter %0d rose without an event", index);
     end
   endgenerate
 
@@ -363,6 +376,7 @@ bind atw_ldc_regs atw_ldc_regs_chk #(
     .irq_enable        (irq_enable_reg),
     .counters          (counter_reg),
     .counter_clear     (counter_clear),
+    .counter_event     (counter_event_reg),
     .set_pending       (set_pending),
     .pending_set       (u_config.pending_set_reg),
     .due_set           (u_config.due_set_reg),

@@ -157,6 +157,15 @@ module l17_miter #(
       (gold.column_valid_3_reg == gate.column_valid_3_reg) &&
       (gold.column_closes_3_reg == gate.column_closes_3_reg) &&
       (gold.column_poison_3_reg == gate.column_poison_3_reg) &&
+      (gold.column_valid_4_reg == gate.column_valid_4_reg) &&
+      (gold.column_closes_4_reg == gate.column_closes_4_reg) &&
+      (gold.column_poison_4_reg == gate.column_poison_4_reg) &&
+      (gold.gen_field[0].column_4_reg == gate.gen_field[0].column_4_reg) &&
+      (gold.gen_field[1].column_4_reg == gate.gen_field[1].column_4_reg) &&
+      (gold.gen_field[2].column_4_reg == gate.gen_field[2].column_4_reg) &&
+      (gold.gen_field[3].column_4_reg == gate.gen_field[3].column_4_reg) &&
+      (gold.gen_field[4].column_4_reg == gate.gen_field[4].column_4_reg) &&
+      (gold.gen_field[5].column_4_reg == gate.gen_field[5].column_4_reg) &&
       (gold.gen_field[0].fy_1_reg == gate.gen_field[0].fy_1_reg) &&
       (gold.gen_field[0].base_1_reg == gate.gen_field[0].base_1_reg) &&
       (gold.gen_field[0].difference_1_reg == gate.gen_field[0].difference_1_reg) &&
