@@ -341,7 +341,9 @@ Meeting requests
 - A line or mesh error in the cycle of a frame's start counts for that frame
   in LAST_FRAME, and one after the frame's end for none.
 - ABORT and SOFT_RESET written together perform the soft reset. Either
-  written 1 while one of them runs is ignored.
+  written 1 while one of them runs is ignored. A write is judged by the
+  state in its setup cycle, as a read of CTRL shows it, so a write that
+  completes in the cycle a sequence ends is ignored too.
 - ENABLE written 1 in the cycle an abort or a soft reset completes stays 0.
 - A vsync during an abort or soft-reset drain is taken when the drain ends.
   Its due set becomes active, and no frame starts because ENABLE is then 0.

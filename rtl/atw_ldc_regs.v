@@ -308,10 +308,22 @@ module atw_ldc_regs #(
 
   // CONTROL
   // An abort or soft reset starts only while neither runs. Written together, the soft
-  // reset starts and the abort is dropped.
+  // reset starts and the abort is dropped. A read shows the state of its setup cycle, so a
+  // write is judged by that cycle too, and one that completes in the cycle a sequence ends is
+  // ignored.
+  reg  sequence_at_setup_reg;
   wire sequence_running = abort_running_reg || soft_running_reg;
-  wire start_soft_reset = ctrl_write && write_bits[CTRL_SOFT_RESET] && !sequence_running;
-  wire start_abort = ctrl_write && write_bits[CTRL_ABORT] && !sequence_running && !start_soft_reset;
+  wire sequence_blocks = sequence_running || sequence_at_setup_reg;
+  wire start_soft_reset = ctrl_write && write_bits[CTRL_SOFT_RESET] && !sequence_blocks;
+  wire start_abort = ctrl_write && write_bits[CTRL_ABORT] && !sequence_blocks && !start_soft_reset;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sequence_at_setup_reg <= 1'b0;
+    end else if (setup) begin
+      sequence_at_setup_reg <= sequence_running;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
