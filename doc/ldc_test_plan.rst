@@ -171,6 +171,54 @@ reset_clk_vsync        one clk cycle of ``rst_n`` with ``display_clk`` at
                        and starts the set's frame
 =====================  ======================================================
 
+Control sequences at their edges (one vsync at a time, placed by the test, and
+every frame after checked against the model):
+
+==========================  =================================================
+test                        what it covers
+==========================  =================================================
+vsync_enable_low            a vsync with ENABLE 0 after reset and again after
+                            an abort: the pending set applied with
+                            COMMIT_APPLIED, no AR, no beat, STATE idle and
+                            FRAMES_DONE unchanged, then a whole frame at the
+                            vsync after ENABLE
+abort_frame_start,          the CTRL write completing 0 to 12 clk edges after
+soft_reset_frame_start      the display edge that takes vsync, across the
+                            frame start: the sequence completes with no read
+                            outstanding, ENABLE 0, no AR after it, any begun
+                            frame only with TUSER and matching the model,
+                            then a whole frame after ENABLE
+abort_in_cut_drain,         the write while a cut frame drains with every read
+soft_reset_in_cut_drain     slot taken and a set due: performed when the drain
+                            ends, the due set applied and no frame started,
+                            no line fill after the cut, exactly one done
+                            event, the usual registers, then a whole frame
+                            under the new set
+ctrl_in_abort_drain         ABORT and then SOFT_RESET written during an
+                            abort's drain: both ignored, one ABORT_DONE, no
+                            SOFT_RESET_DONE, byte counters kept
+soft_reset_then_abort,      on an idle block, a second CTRL write 2 to 16
+soft_reset_then_soft_reset  cycles after a SOFT_RESET write, against the last
+                            cycle in which CTRL reads SOFT_RESET 1 at that
+                            distance: ignored up to that cycle and performed
+                            as a new sequence after it, ENABLE 0 throughout
+vsync_in_cut_drain          a second vsync during a cut's drain with A due and
+                            B committed: B replaces A in the due set, the
+                            next frame runs under B and never reads A's
+                            buffers, COMMIT_STATUS applied, at most one mesh
+                            burst and no line fill in the drain
+vsync_in_abort_drain        a vsync during an abort's drain: the due set
+                            applied when the drain ends, no frame, then a
+                            whole frame under it after ENABLE
+abort_mesh_row,             reads held from points swept across the frame so
+cut_mesh_row                that the scan stops just before or after the
+                            first cell row boundary, with the next mesh row
+                            wanted, and an abort or a vsync at two delays:
+                            at most one mesh burst and no line fill after
+                            it, every read home before the done event or the
+                            next frame, which is whole
+==========================  =================================================
+
 Stream, clocks and targets:
 
 =====================  ======================================================
