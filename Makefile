@@ -14,6 +14,17 @@ include dv/scripts/python.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
+
+# COMPILER CACHE
+# Every testbench build compiles the simulator's runtime and the harness again, and a test run
+# makes over twenty builds. A compiler cache in the build folder keeps each object once. Sub-makes
+# in other folders inherit the settings of the first make.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= true
+endif
 TOP := atw_top
 
 # DESIGN FILES
