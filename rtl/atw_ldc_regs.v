@@ -268,7 +268,6 @@ module atw_ldc_regs #(
   wire irq_raw_write = write_done && (register_address == `ATW_LDC_REG_IRQ_RAW);
   wire irq_enable_write = write_done && (register_address == `ATW_LDC_REG_IRQ_ENABLE);
   wire log_clear_write = write_done && (register_address == `ATW_LDC_REG_ERROR_LOG_CLEAR);
-  wire counter_clear_write = write_done && (register_address == `ATW_LDC_REG_COUNTER_CLEAR);
 
   always @(*) begin
     pready_next = 1'b0;
@@ -495,6 +494,19 @@ module atw_ldc_regs #(
     end
   end
 
+  // The clear bits of a COUNTER_CLEAR write are decoded in its setup cycle, when the address
+  // and data are already stable, so that the address decode stays off the counters' inputs.
+  reg [COUNTERS-1:0] clear_bits_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_bits_reg <= {COUNTERS{1'b0}};
+    end else if (setup) begin
+      clear_bits_reg <= {COUNTERS{s_apb_pwrite && !access_error &&
+          (register_address == `ATW_LDC_REG_COUNTER_CLEAR)}} & write_bits[COUNTERS-1:0];
+    end
+  end
+
   always @(*) begin
     counter_step[`ATW_LDC_COUNTER_FRAMES_DONE] =
         counter_event_reg[`ATW_LDC_COUNTER_FRAMES_DONE] ? STEP_EVENT : {STEP_W{1'b0}};
@@ -509,7 +521,7 @@ module atw_ldc_regs #(
     counter_step[`ATW_LDC_COUNTER_MESH_BYTES] =
         counter_event_reg[`ATW_LDC_COUNTER_MESH_BYTES] ? STEP_BURST : {STEP_W{1'b0}};
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-      counter_clear[counter] = ev_soft_reset || (counter_clear_write && write_bits[counter]);
+      counter_clear[counter] = ev_soft_reset || (access_done && clear_bits_reg[counter]);
       counter_sum[counter] = {1'b0, counter_reg[counter]} +
           {{(WORD_W + 1 - STEP_W) {1'b0}}, counter_step[counter]};
     end
