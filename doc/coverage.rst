@@ -2,50 +2,89 @@ Code coverage
 =============
 
 We measure line and branch coverage of the RTL in ``rtl/`` with Verilator,
-because the simulator that runs ``make test`` counts neither. Macro models and
-bound checkers are left out. The target is 90% of lines and 90% of branches
-over the whole RTL.
+because the simulator that runs ``make test`` counts neither. Each block is
+measured on its own test list and reported on its own data: the engine on
+its list and unit testbenches, the lens corrector on its list. The
+primitives that both blocks use (FIFO, skid buffer, RAM wrappers and
+synchronizer) are therefore counted once in each block, from that block's
+runs. Macro models and bound checkers are left out. The target is 90% of
+lines and 90% of branches over each block.
 
-The same runs count the RTL cover points of the test plan. These are
+The same runs count the RTL cover points of the two test plans. These are
 ``cover property`` statements in checkers bound into the design, one for each
 corner that only the RTL can show, and every one of them must be reached.
 
 Measurement
 -----------
 
-``make coverage`` runs in its own build folder (``build/coverage``):
+``make coverage`` runs ``coverage-engine`` and then ``coverage-ldc``, each in
+a folder of its own under ``build/coverage`` (``engine`` and ``ldc``), and
+fails if either fails. ``coverage-report`` reports both again from the data
+already there.
 
-- The harness is built with ``COVERAGE=1``, which verilates it with Verilator
-  itself, with line and user coverage and without toggle coverage. Toggle
-  coverage is not reported, and its counters make the build far longer.
-- Every entry of the test list (``COVERAGE_TESTS``, by default ``TESTS``)
-  runs on that build and writes its data through ``+coverage``.
-- The unit testbenches (``unit_setup_math``, ``unit_warp``, ``unit_filter``
-  and ``unit_tcache``) are built with the same options through their own
-  ``*_VERILATE`` variables. They never write coverage themselves, so a small
-  module, bound into the unit under test, writes the data from its ``final``
-  block through DPI.
-- Only the data of passing runs is kept. A failing run is listed and fails
-  the target, since its figures would be incomplete.
-- The data is merged with ``verilator_coverage``, and
-  ``dv/coverage/report.py`` sums it per file and per unit.
+- The harnesses are built with ``COVERAGE=1``, which verilates them with
+  Verilator itself, with line and user coverage and without toggle coverage.
+  Toggle coverage is not reported, and its counters make the build far
+  longer.
+- Every entry of the engine's list (``COVERAGE_TESTS``, by default
+  ``TESTS``) runs on its build and writes its data through ``+coverage``.
+- The engine's unit testbenches (``unit_setup_math``, ``unit_warp``,
+  ``unit_filter`` and ``unit_tcache``) are built with the same options
+  through their own ``*_VERILATE`` variables. They never write coverage
+  themselves, so a small module, bound into the unit under test, writes the
+  data from its ``final`` block through DPI.
+- The corrector's list is ``LDC_COVERAGE_TESTS``, by default ``LDC_TESTS``.
+  The target first names the parameter sets that the list needs and builds
+  each of them once, one at a time and timed, and then runs the list on those
+  builds with ``LDC_COVERAGE_JOBS`` runs at once (by default
+  ``LDC_TEST_JOBS``). The case checks of the list run too, so a run counts
+  only as it would in ``make ldc-test``. The cache unit testbench is not run,
+  because the list reaches every line of the cache.
+- The corrector's harness clears its counts when the power-on reset is
+  released. Before that, the logic runs from the random initial state and
+  can reach points that no behaviour reaches, such as the ``default`` arm of
+  a state case.
+- The corrector's builds also keep each always block whole (Verilator's
+  ``-fno-split``). Split, a combinational block leaves the count of its
+  lines outside any branch in a part of its own, which runs only in the
+  settle at time zero. Such a line would read as run once in every test,
+  and as never run once the counts are cleared.
+- The engine's harness keeps the counts from before its first reset, and its
+  builds are split, so the engine's figures below are measured as they were
+  for its release.
+- Only the data of passing runs is kept. A failing run, or an entry of the
+  list without a result, is listed and fails the target, since its figures
+  would be incomplete.
+- The corrector's target sums its RTL, checkers and file lists before the
+  builds and after the runs, and fails if the sums differ. Points are kept
+  by file and line, so data from two versions of a file does not merge into
+  a true figure.
+- The data of each block is merged with ``verilator_coverage``, and
+  ``dv/coverage/report.py`` sums it per file and per unit of that block.
 - User coverage counts the cycles in which each ``cover property`` matched.
-  The report lists every cover of the checkers in ``rtl/chk/`` with its count.
+  The report lists every cover of the block's checkers in ``rtl/chk/`` with
+  its count.
 
-A point counts once per source location, whatever the instance, parameter set
-or testbench that reached it. A source line is covered when every block that
-spans it ran. A branch is one arm of an ``if``, a ``case`` or a ``?:``. The
-list of uncovered lines and branches is written to
-``build/coverage/uncovered.txt``.
+Verilator counts a block of statements as one line point that spans its
+source lines, and a source line is covered when every block that spans it
+ran. It records the two arms of an ``if`` without an ``else if`` and the two
+results of a ``?:`` as branch points. The arms of a ``case`` and of an
+``else if`` chain are line points, so an arm that never ran shows in the line
+figure. A point counts once per source location, whatever the instance,
+parameter set or testbench that reached it. The uncovered lines and branches
+of each block are written to ``uncovered.txt`` in its folder.
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one a line, as
-``FILE:LINE[-LINE] line|branch|both REASON``. An entry without a reason fails
-the target. There are none.
+Exclusions are listed one a line, as ``FILE:LINE[-LINE] line|branch|both
+REASON``, in ``dv/coverage/exclusions.txt`` for the engine and
+``dv/coverage/ldc_exclusions.txt`` for the corrector. An entry without a
+reason fails the target, and so does an entry that matches no point of its
+kind, which is how an exclusion left behind by an edit of the RTL shows.
+The report prints every exclusion with its reason.
 
 The report reads the names of the RTL cover points from the Cover points
-section of the test plan. The target fails when:
+section of the block's test plan. The target fails when:
 
-- a cover of the checkers has a count of zero,
+- a cover of the block's checkers has a count of zero,
 - a name listed in the test plan has no point in the data,
 - a checker holds a cover that the test plan does not list, or two checkers
   use one name,
@@ -55,13 +94,22 @@ Cover points have no exclusions. A cover that one parameter set cannot reach
 (32 reads in flight on the 8-read build) counts through the builds that can,
 because points merge by name across builds.
 
-Results
--------
+We checked these failures on a copy of the corrector's merged data in which
+every cover had a count. The report passed on the copy, and failed with the
+fault named when one planned cover was removed from it, when a cover that
+the test plan does not list was added, and when an unparsed line was
+appended. An exclusion of a line without a point failed it too. A build of
+the corrector whose fetch checker had lost ``c_reads_at_limit`` and gained a
+cover that the plan does not list failed the report on both.
 
-``make coverage`` ran every entry of the test list (89, on all parameter sets)
-and the unit testbenches of setup math, warp, filter and the texel cache
-(three cache configurations, 16-8-64, 32-32-128 and 64-64-256). Every run
-passed and no exclusion was applied.
+Engine results
+--------------
+
+``make coverage-engine`` ran every entry of the engine's list (89, on all
+parameter sets) and the unit testbenches of setup math, warp, filter and the
+texel cache (three cache configurations, 16-8-64, 32-32-128 and 64-64-256).
+Every run passed and no exclusion was applied. The engine's figures and
+cover counts below are the same as before the corrector joined the target.
 
 ============  ==================  ==================
 unit          line                branch
@@ -99,8 +147,8 @@ These lines and branches were not reached:
 - ``atw_wr_axi.v``, the last tile of a row narrower than 32 pixels, which
   needs an output width that is not a multiple of 32.
 
-Cover points
-------------
+Engine cover points
+-------------------
 
 The same run reached all 16 RTL cover points of the test plan. A count is the
 number of cycles in which the property matched, summed over every run and
@@ -165,3 +213,142 @@ ENABLE cleared with bands unstarted        frame_1080_band
 64 and 256-bit data, 8 and 64 bursts,      frame_small on the
 16 and 64 KB cache                         other builds
 =========================================  ======================
+
+Lens corrector results
+----------------------
+
+``make coverage-ldc`` ran every entry of the corrector's list (100, on its
+ten parameter sets), and every run passed. The figures come from one run in
+which the RTL did not change. Five exclusions were applied:
+
+- ``atw_ldc_regs.v``, the saturation of an event counter, which needs 2^32
+  events of one counter.
+- ``atw_ldc_regs_config.v``, the ``default`` arm of the shadow write case.
+  The case runs only when the address hits a configuration register, and
+  every such address has an arm of its own.
+- ``atw_ldc_frame.v``, the ``default`` arm of the sequencer's state case,
+  which no state reaches after reset.
+- ``atw_ldc_frame.v``, a drain request in the soft reset cycle. The register
+  unit ignores ABORT and SOFT_RESET while a soft reset runs, and the soft
+  reset runs until that cycle, so the request never comes.
+- ``atw_ldc_mesh_rows.v``, a select on ``AXI_DATA_WIDTH``. The builds of 64
+  and 128 bits fold it to its ``else`` arm as a constant, which Verilator
+  never counts, and the 256-bit build takes only the other arm.
+
+============  ==================  ==================
+unit          line                branch
+============  ==================  ==================
+cache         100.0% (294/294)    100.0% (166/166)
+fetch         100.0% (44/44)      100.0% (64/64)
+filter        100.0% (18/18)      100.0% (22/22)
+frame         97.1% (67/69)       100.0% (22/22)
+mesh          100.0% (204/204)    100.0% (100/100)
+out           100.0% (14/14)      100.0% (20/20)
+primitives    100.0% (33/33)      100.0% (34/34)
+regs          100.0% (257/257)    100.0% (78/78)
+top           100.0% (5/5)        100.0% (10/10)
+total         99.8% (936/938)     100.0% (516/516)
+============  ==================  ==================
+
+The top unit holds the vsync crossing and the reset bridge.
+``atw_ldc_top.v`` holds only instances and continuous assignments, which
+carry no line points, and ``atw_ldc_mesh_lerp.v`` only arithmetic, so it has
+no branch points.
+
+The two lines not reached are in ``atw_ldc_frame.v``: an ABORT or
+SOFT_RESET request that meets the cycle in which the sequencer decides the
+frame start after a vsync. They are reachable from the ports, by an abort
+written within a few cycles of vsync, and the test list has no such test
+yet.
+
+Some points are reached by one entry alone, so the list holds them only
+while that entry stays in it: the soft reset path by soft_reset_traffic, the
+three-way slot collision by split_offsets on 8 cached rows, and the 32-bit
+address path of fetch by high_addresses on 32-bit addresses.
+
+Lens corrector cover points
+---------------------------
+
+The same run reached 41 of the 49 cover points of the corrector's test
+plan. A count is the number of cycles in which the property matched, summed
+over every run and parameter set.
+
+=====================================  ===========================  ==========
+property                               checker                      count
+=====================================  ===========================  ==========
+``c_pixel_in_two_entries``             atw_ldc_cache_cover_chk          29,688
+``c_pixel_in_three_entries``           atw_ldc_cache_cover_chk          58,246
+``c_split_for_collision``              atw_ldc_cache_cover_chk          39,128
+``c_split_for_free_entries``           atw_ldc_cache_cover_chk         107,064
+``c_fill_entries_all_busy``            atw_ldc_cache_cover_chk       3,499,381
+``c_request_queue_full``               atw_ldc_cache_cover_chk       8,999,065
+``c_reads_at_limit``                   atw_ldc_fetch_cover_chk       1,492,400
+``c_read_data_interleaved``            atw_ldc_fetch_cover_chk         660,868
+``c_line_error_slverr``                atw_ldc_fetch_cover_chk              65
+``c_line_error_decerr``                atw_ldc_fetch_cover_chk              80
+``c_line_error_on_later_beat``         atw_ldc_fetch_cover_chk               5
+``c_mesh_error_slverr``                atw_ldc_fetch_cover_chk              24
+``c_mesh_error_decerr``                atw_ldc_fetch_cover_chk              20
+``c_fill_cancelled``                   atw_ldc_fetch_cover_chk              19
+``c_cancel_behind_fill_done``          atw_ldc_fetch_cover_chk               4
+``c_mesh_request_in_drain``            atw_ldc_fetch_cover_chk               0
+``c_commit_rejected``                  atw_ldc_control_cover_chk            33
+``c_commit_in_vsync_cycle``            atw_ldc_control_cover_chk             2
+``c_commit_before_vsync_cycle``        atw_ldc_control_cover_chk             2
+``c_vsync_with_set_due``               atw_ldc_control_cover_chk             0
+``c_cut_with_all_reads``               atw_ldc_control_cover_chk             2
+``c_abort_with_all_reads``             atw_ldc_control_cover_chk             4
+``c_soft_reset_with_all_reads``        atw_ldc_control_cover_chk             1
+``c_abort_in_idle``                    atw_ldc_control_cover_chk             2
+``c_abort_in_apply``                   atw_ldc_control_cover_chk             0
+``c_abort_in_run``                     atw_ldc_control_cover_chk             4
+``c_abort_in_drain``                   atw_ldc_control_cover_chk             0
+``c_abort_in_reset``                   atw_ldc_control_cover_chk             0
+``c_soft_reset_in_idle``               atw_ldc_control_cover_chk             1
+``c_soft_reset_in_apply``              atw_ldc_control_cover_chk             0
+``c_soft_reset_in_run``                atw_ldc_control_cover_chk             1
+``c_soft_reset_in_drain``              atw_ldc_control_cover_chk             0
+``c_soft_reset_in_reset``              atw_ldc_control_cover_chk             0
+``c_full``                             atw_ldc_async_fifo_chk        7,357,693
+``c_empty_after_traffic``              atw_ldc_async_fifo_chk        2,358,777
+``c_entry_discarded``                  atw_ldc_out_chk                     130
+``c_vsync_with_beat_held``             atw_ldc_out_chk                       8
+``c_beat_held_in_fifo_reset``          atw_ldc_out_chk                      24
+``c_write_pointer_jump``               atw_ldc_out_chk                      56
+``c_read_pointer_jump``                atw_ldc_out_chk                      35
+``c_pixel_dropped_in_flush``           atw_ldc_out_chk                       2
+``c_cut_by_vsync``                     atw_ldc_frame_chk                     8
+``c_cut_by_display_reset``             atw_ldc_frame_chk                    16
+``c_vsync_in_drain``                   atw_ldc_frame_chk                     4
+``c_soft_reset``                       atw_ldc_frame_chk                     2
+``c_pulse``                            atw_ldc_vsync_sync_chk              389
+``c_clk_end_frozen_with_entries``      atw_ldc_top_links_chk                46
+``c_display_end_frozen_with_toggle``   atw_ldc_top_links_chk                77
+``c_vsync_while_clk_in_reset``         atw_ldc_vsync_sync_chk               14
+=====================================  ===========================  ==========
+
+The eight points at zero fail ``make coverage`` until the test list reaches
+them:
+
+- an ABORT or SOFT_RESET written in the apply cycle after a vsync, in the
+  drain of a cut frame, and in the one cycle of a soft reset (six points),
+- a vsync while a due set waits, which needs a second vsync during the
+  drain of a cut frame,
+- a mesh burst taken during a drain, which needs a drain to start while a
+  mesh request waits for a read slot.
+
+Each is reachable from the ports. The counts of one or two come from the
+tests that aim at them, such as commit_vsync_cycle for the commit points and
+late_frame_inflight for the cut with every read in flight.
+
+Cost of the corrector's run
+---------------------------
+
+The corrector's list runs every entry of its test list but the six tests
+that simulate a whole 1920x1080 frame for a figure (identity_1080,
+lens_profile, target_throughput, target_panel_1080p90, and
+lens_throughput and envelope_throughput on each build). On a run of the
+whole list they took 12.2 of its 18.2 minutes of processor time, and no
+line, branch or cover point was reached by them alone: the figures merged
+without their data were the same as with it. ``make test`` still runs them,
+and ``LDC_COVERAGE_TESTS`` can name any list.

@@ -312,3 +312,151 @@ per fill request, the asynchronous FIFO's Gray pointers, the register
 unit's commit and set rules, and at the top the video stream, the AXI read
 channels, APB, and every read address inside the configured source buffer
 or mesh array.
+
+Cover points
+------------
+
+Some corners of the corrector happen inside the block, where neither the
+ports nor the model show them. Each is a ``cover property`` in a checker
+bound into the module that holds its signals, and ``make coverage`` counts
+its hits over the test list:
+
+- ``atw_ldc_cache_cover_chk`` is bound into ``atw_ldc_cache``,
+- ``atw_ldc_fetch_cover_chk`` into ``atw_ldc_fetch``,
+- ``atw_ldc_control_cover_chk`` into ``atw_ldc_top``, from where it reaches
+  the register unit and the frame sequencer by hierarchical name.
+
+Every point must be reached by the test list, and the coverage report takes
+the names from the two tables of this section. A point that no test reaches
+yet is marked so, and the coverage run fails until a test reaches it.
+
+=====================================  ===============================  ==========================
+cover point                            property                         reached by
+=====================================  ===============================  ==========================
+pixel issued as two entries            ``c_pixel_in_two_entries``       split_offsets, late_frame,
+                                                                        lens_throughput on c8
+pixel issued as three entries          ``c_pixel_in_three_entries``     split_offsets on c8,
+                                                                        r8_free_entries,
+                                                                        abort_in_flight
+entry split for a slot collision       ``c_split_for_collision``        split_offsets, late_frame
+entry split for a short fill buffer    ``c_split_for_free_entries``     r8_twelve_miss,
+                                                                        r8_free_entries,
+                                                                        envelope_throughput
+no free fill entry                     ``c_fill_entries_all_busy``      split_offsets, late_frame,
+                                                                        lens_throughput and most
+                                                                        1920x1080 frames
+request queue full                     ``c_request_queue_full``         nearly every test
+MAX_READ_BURSTS reads in flight        ``c_reads_at_limit``             split_offsets, late_frame,
+                                                                        late_frame_inflight,
+                                                                        abort_in_flight,
+                                                                        lens_throughput
+read data of different IDs             ``c_read_data_interleaved``      nearly every test
+interleaved beat by beat
+line read error, SLVERR                ``c_line_error_slverr``          line_error,
+                                                                        errors_two_frames,
+                                                                        error_mixed
+line read error, DECERR                ``c_line_error_decerr``          line_error,
+                                                                        errors_two_frames,
+                                                                        error_mixed,
+                                                                        soft_reset_traffic
+line burst failing on a later beat     ``c_line_error_on_later_beat``   line_error, error_mixed
+only
+mesh read error, SLVERR                ``c_mesh_error_slverr``          mesh_error,
+                                                                        errors_two_frames,
+                                                                        soft_reset_traffic
+mesh read error, DECERR                ``c_mesh_error_decerr``          mesh_error,
+                                                                        errors_two_frames,
+                                                                        error_mixed
+commit rejected by validation          ``c_commit_rejected``            commit_rejected,
+                                                                        high_addresses
+line fill cancelled by a drain         ``c_fill_cancelled``             abort_in_flight,
+                                                                        soft_reset_traffic,
+                                                                        late_frame
+cancel waiting behind a fill's last    ``c_cancel_behind_fill_done``    late_frame
+beat
+mesh request taken during a drain      ``c_mesh_request_in_drain``      not reached yet
+commit completing in the vsync cycle   ``c_commit_in_vsync_cycle``      commit_vsync_cycle
+commit completing in the cycle before  ``c_commit_before_vsync_cycle``  commit_vsync_cycle
+vsync
+vsync while a due set waits            ``c_vsync_with_set_due``         not reached yet
+frame cut with every read in flight    ``c_cut_with_all_reads``         late_frame_inflight
+abort with every read in flight        ``c_abort_with_all_reads``       abort_in_flight
+soft reset with every read in flight   ``c_soft_reset_with_all_reads``  soft_reset_traffic
+abort written, sequencer idle          ``c_abort_in_idle``              abort_idle,
+                                                                        soft_reset_traffic
+abort written in the apply cycle       ``c_abort_in_apply``             not reached yet
+abort written, frame running           ``c_abort_in_run``               abort_in_flight
+abort written, sequencer draining      ``c_abort_in_drain``             not reached yet
+abort written in the soft reset cycle  ``c_abort_in_reset``             not reached yet
+soft reset written, sequencer idle     ``c_soft_reset_in_idle``         soft_reset_traffic
+soft reset written in the apply cycle  ``c_soft_reset_in_apply``        not reached yet
+soft reset written, frame running      ``c_soft_reset_in_run``          soft_reset_traffic
+soft reset written, sequencer          ``c_soft_reset_in_drain``        not reached yet
+draining
+soft reset written in the soft reset   ``c_soft_reset_in_reset``        not reached yet
+cycle
+=====================================  ===============================  ==========================
+
+The points are counted as follows:
+
+- Entries are counted as they enter the request queue. A pixel in two or
+  three entries is the last entry of a pixel after one or two others. An
+  entry splits for a collision when the cache front issues a pixel's
+  channels in more than one entry, and for a short fill buffer when the tag
+  stage issues the first channel alone.
+- Reads are counted at the AXI ports, from the AR handshake to the last R
+  beat, mesh bursts included. The abort, soft reset and cut count in the
+  cycle in which the request or the cut reaches the sequencer with
+  MAX_READ_BURSTS reads in flight.
+- Read data interleaves when an R beat follows a beat of another ID whose
+  burst is still open. A burst fails on a later beat only when its first
+  error comes after a beat without one.
+- A cancel is a fill request that a drain removes before AR. It waits
+  behind a fill's last beat when both would report a done in one cycle.
+- The commit counts in the cycle in which a valid ``COMMIT`` access
+  completes, against the cycle of the synchronized vsync.
+- ``CTRL`` writes count in the cycle the access completes, by the state of
+  the frame sequencer in that cycle: idle, the apply cycle after a vsync,
+  a frame running, a drain (of a cut, an abort or a soft reset) and the one
+  cycle of soft reset. A write of ABORT and SOFT_RESET together counts as a
+  soft reset. In a drain of an abort or soft reset, and in the soft reset
+  cycle, the write must be ignored.
+
+The unit checkers hold covers of their own, which the same run counts:
+
+=====================================  ======================================  ==========================
+cover point                            property                                reached by
+=====================================  ======================================  ==========================
+output FIFO full with a pixel waiting  ``c_full``                              backpressure, panel_small,
+                                                                               target_panel_1080p90
+output FIFO emptied by the display     ``c_empty_after_traffic``               every test with a frame
+side
+display side discarding after vsync    ``c_entry_discarded``                   backpressure_vsync
+vsync with a beat held on the stream   ``c_vsync_with_beat_held``              backpressure_vsync
+beat held on the stream while the      ``c_beat_held_in_fifo_reset``           reset_pulse_stall
+FIFO's display end is in reset
+write pointer of the output FIFO       ``c_write_pointer_jump``                reset_clk_alone,
+moved to zero by a reset                                                       reset_display_alone,
+                                                                               reset_both, reset_pulse_clk
+read pointer of the output FIFO        ``c_read_pointer_jump``                 reset_clk_alone,
+moved to zero by a reset                                                       reset_display_alone,
+                                                                               reset_both, reset_pulse_clk
+pixel dropped at the output under a    ``c_pixel_dropped_in_flush``            backpressure_vsync
+drain
+frame cut by vsync                     ``c_cut_by_vsync``                      late_frame,
+                                                                               late_frame_inflight,
+                                                                               backpressure_vsync,
+                                                                               commit_due_set
+frame cut by the display reset         ``c_cut_by_display_reset``              reset_display_alone,
+                                                                               reset_pulse_display
+vsync during a drain                   ``c_vsync_in_drain``                    reset_pulse_display
+soft reset cycle                       ``c_soft_reset``                        soft_reset_traffic
+vsync pulse in clk                     ``c_pulse``                             every test with a frame
+clk end of the crossings held in       ``c_clk_end_frozen_with_entries``       reset_clk_alone,
+reset with entries written                                                     reset_both, reset_pulse_clk
+display end held in reset with a       ``c_display_end_frozen_with_toggle``    reset_display_alone,
+vsync toggle pending                                                           reset_display_vsync,
+                                                                               reset_both
+display vsync while the clk side is    ``c_vsync_while_clk_in_reset``          reset_pulse_clk,
+in reset                                                                       reset_pulse_stall
+=====================================  ======================================  ==========================

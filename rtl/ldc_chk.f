@@ -14,3 +14,6 @@ rtl/chk/atw_ldc_out_chk.sv
 rtl/chk/atw_ldc_top_chk.sv
 rtl/chk/atw_ldc_top_video_chk.sv
 rtl/chk/atw_ldc_top_links_chk.sv
+rtl/chk/atw_ldc_control_cover_chk.sv
+rtl/chk/atw_ldc_cache_cover_chk.sv
+rtl/chk/atw_ldc_fetch_cover_chk.sv

@@ -14,23 +14,37 @@ POINT_TYPES = ("line", "branch", "expr", "toggle", "user")
 PLAN_COVER = re.compile(r"``(c_[a-z0-9_]+)``")
 
 # Files of each unit, by module name prefix; the first match wins.
-UNITS = [
-    ("primitives", ("atw_fifo", "atw_skid", "atw_ram_sp", "atw_ram_1r1w")),
-    ("regs", ("atw_regs",)),
-    ("sched", ("atw_sched",)),
-    ("setup", ("atw_setup", "atw_sf_")),
-    ("warp", ("atw_warp", "atw_project", "atw_recip_table")),
-    ("tcache", ("atw_tcache",)),
-    ("fetch", ("atw_fetch",)),
-    ("filter", ("atw_filter",)),
-    ("wr", ("atw_wr",)),
-    ("top", ("atw_top",)),
-]
+UNITS = {
+    "engine": [
+        ("primitives", ("atw_fifo", "atw_skid", "atw_ram_sp", "atw_ram_1r1w")),
+        ("regs", ("atw_regs",)),
+        ("sched", ("atw_sched",)),
+        ("setup", ("atw_setup", "atw_sf_")),
+        ("warp", ("atw_warp", "atw_project", "atw_recip_table")),
+        ("tcache", ("atw_tcache",)),
+        ("fetch", ("atw_fetch",)),
+        ("filter", ("atw_filter",)),
+        ("wr", ("atw_wr",)),
+        ("top", ("atw_top",)),
+    ],
+    "ldc": [
+        ("primitives", ("atw_fifo", "atw_skid", "atw_ram_sp", "atw_ram_1r1w", "atw_sync")),
+        ("regs", ("atw_ldc_regs",)),
+        ("frame", ("atw_ldc_frame",)),
+        ("mesh", ("atw_ldc_mesh",)),
+        ("cache", ("atw_ldc_cache",)),
+        ("fetch", ("atw_ldc_fetch",)),
+        ("filter", ("atw_ldc_filter",)),
+        ("out", ("atw_ldc_out", "atw_ldc_async_fifo")),
+        ("top", ("atw_ldc_top", "atw_ldc_vsync_sync", "atw_ldc_reset_bridge")),
+    ],
+}
+BLOCK_NAMES = {"engine": "engine", "ldc": "lens corrector"}
 
 
-def unit_of(path):
+def unit_of(path, block):
     name = os.path.splitext(os.path.basename(path))[0]
-    for unit, prefixes in UNITS:
+    for unit, prefixes in UNITS[block]:
         if name.startswith(prefixes):
             return unit
     return "other"
@@ -195,9 +209,11 @@ def read_exclusions(path):
     return exclusions, errors
 
 
-def excluded(exclusions, path, line, kind):
-    for file, low, high, what, _ in exclusions:
+def excluded(exclusions, path, line, kind, used=None):
+    for index, (file, low, high, what, _) in enumerate(exclusions):
         if file == path and low <= line <= high and what in (kind, "both"):
+            if used is not None:
+                used.add(index)
             return True
     return False
 
@@ -214,7 +230,11 @@ def main():
     parser.add_argument("--annotate", help="file for the list of uncovered lines and branches")
     parser.add_argument("--plan", required=True,
                         help="test plan whose Cover points section names the covers")
+    parser.add_argument("--block", choices=sorted(UNITS), default="engine",
+                        help="block whose units group the files")
+    parser.add_argument("--summary", help="file for the block's one-line result")
     args = parser.parse_args()
+    block = BLOCK_NAMES[args.block]
 
     points, covers, data_errors = read_points(args.data)
     for error in data_errors:
@@ -237,8 +257,9 @@ def main():
     # SUMS PER FILE
     files = collections.defaultdict(lambda: [0, 0, 0, 0])  # lines hit, lines, arms hit, arms
     uncovered = []
+    used = set()
     for (path, line), counts in sorted(line_counts.items()):
-        if excluded(exclusions, path, line, "line"):
+        if excluded(exclusions, path, line, "line", used):
             continue
         files[path][1] += 1
         if min(counts) > 0:
@@ -246,7 +267,7 @@ def main():
         else:
             uncovered.append("%s:%d line" % (path, line))
     for (path, line, column, kind, comment), (count, _) in sorted(points.items()):
-        if kind != "branch" or excluded(exclusions, path, line, "branch"):
+        if kind != "branch" or excluded(exclusions, path, line, "branch", used):
             continue
         files[path][3] += 1
         if count > 0:
@@ -254,14 +275,22 @@ def main():
         else:
             uncovered.append("%s:%d branch %s" % (path, line, comment))
 
+    # An exclusion that matches no point no longer names what it was written for.
+    stale = []
+    for index, (file, low, high, what, _) in enumerate(exclusions):
+        if index not in used:
+            stale.append("coverage: exclusion %s:%d-%d %s matches no point of its kind" % (
+                file, low, high, what))
+
     # REPORT
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     total = [0, 0, 0, 0]
+    print("%s" % block)
     print("%-28s %16s %16s" % ("file", "line", "branch"))
-    for path in sorted(files, key=lambda name: (unit_of(name), name)):
+    for path in sorted(files, key=lambda name: (unit_of(name, args.block), name)):
         sums = files[path]
         for index in range(4):
-            units[unit_of(path)][index] += sums[index]
+            units[unit_of(path, args.block)][index] += sums[index]
             total[index] += sums[index]
         print("%-28s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d" % (
             path, percent(sums[0], sums[1]), sums[0], sums[1], percent(sums[2], sums[3]), sums[2],
@@ -276,7 +305,10 @@ def main():
     branch_total = percent(total[2], total[3])
     print("%-28s %6.1f%% %4d/%-4d %6.1f%% %4d/%-4d" % (
         "total", line_total, total[0], total[1], branch_total, total[2], total[3]))
-    print("%d exclusions applied" % len(exclusions))
+    print("%d exclusions applied" % len(used))
+    for file, low, high, what, reason in exclusions:
+        place = "%d" % low if low == high else "%d-%d" % (low, high)
+        print("  %s:%s %s: %s" % (file, place, what, reason))
 
     if args.annotate:
         with open(args.annotate, "w") as handle:
@@ -287,20 +319,28 @@ def main():
     cover_faults = report_covers(covers, args.plan)
 
     status = 0
-    if errors:
+    for text in stale:
+        print(text)
+    if errors or stale:
         status = 1
     if data_errors:
         print("coverage: %d lines of %s did not parse" % (len(data_errors), args.data))
         status = 1
     if line_total < args.minimum or branch_total < args.minimum:
-        print("coverage: below %.0f%% (line %.1f%%, branch %.1f%%)" % (
-            args.minimum, line_total, branch_total))
+        verdict = "below %.0f%% (line %.1f%%, branch %.1f%%)" % (
+            args.minimum, line_total, branch_total)
         status = 1
     else:
-        print("coverage: line %.1f%%, branch %.1f%%" % (line_total, branch_total))
+        verdict = "line %.1f%%, branch %.1f%%" % (line_total, branch_total)
+    print("coverage: %s, %s" % (block, verdict))
     if cover_faults:
-        print("coverage: %d cover point faults" % cover_faults)
+        print("coverage: %s, %d cover point faults" % (block, cover_faults))
         status = 1
+    if args.summary:
+        hit = sum(1 for count, _, _ in covers.values() if count > 0)
+        with open(args.summary, "w") as handle:
+            handle.write("coverage: %s, %s, %d of %d cover points reached%s\n" % (
+                block, verdict, hit, len(covers), "" if status == 0 else ", FAILED"))
     return status
 
 

@@ -97,6 +97,11 @@ void Harness::power_on_reset() {
   while (display_reset_age_ < options_.reset_cycles) step();
   set_reset(false);
   set_display_reset(false);
+#if VM_COVERAGE
+  // Counts taken before the first reset come from the random initial state, not from
+  // behaviour, so coverage starts at the release.
+  context_->coveragep()->zero();
+#endif
 }
 
 // The model is evaluated as soon as a reset pin changes. Otherwise the next edge of the other
