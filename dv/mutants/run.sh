@@ -80,28 +80,31 @@ fi
 
 # MUTATION
 # The old text must be on its line. A line that moved with an edit above it is taken at the
-# nearest place where its text occurs, and without one the row is gone. Runs of blanks compare
-# as one, so that a new alignment by the formatter leaves the row in place.
+# nearest place where its text occurs, and without one the row is gone. Where the text is found
+# nowhere as it stands, runs of blanks compare as one, so that a new alignment by the formatter
+# keeps the row on its line.
+nearest_line() {
+  OLD_TEXT="$1" awk -v line="$line" -v squeeze="$2" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text)
+      if (squeeze) gsub(/[ \t]+/, " ", text) }
+    text == ENVIRON["OLD_TEXT"] {
+      distance = NR > line ? NR - line : line - NR
+      if (best == "" || distance < best) { best = distance; where = NR }
+    }
+    END { print where }' "$target"
+}
+
 if [ -n "$file" ]; then
   target=$dir/$file
   if [ ! -f "$target" ]; then
     finish GONE "$file no longer exists"
   fi
-  old=$(printf '%s\n' "$old" | sed -e 's/[[:space:]][[:space:]]*/ /g')
-  current=$(sed -n "${line}p" "$target" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' \
-    -e 's/[[:space:]][[:space:]]*/ /g')
-  where=$line
-  if [ "$current" != "$old" ]; then
-    where=$(OLD_TEXT="$old" awk -v line="$line" '
-      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); gsub(/[ \t]+/, " ", text) }
-      text == ENVIRON["OLD_TEXT"] {
-        distance = NR > line ? NR - line : line - NR
-        if (best == "" || distance < best) { best = distance; where = NR }
-      }
-      END { print where }' "$target")
-    if [ -z "$where" ]; then
-      finish GONE "old text no longer in $file"
-    fi
+  where=$(nearest_line "$old" "")
+  if [ -z "$where" ]; then
+    where=$(nearest_line "$(printf '%s\n' "$old" | sed -e 's/[[:space:]][[:space:]]*/ /g')" 1)
+  fi
+  if [ -z "$where" ]; then
+    finish GONE "old text no longer in $file"
   fi
   OLD_TEXT="$old" NEW_TEXT="$new" awk -v where="$where" '
     NR == where { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW_TEXT"] }
