@@ -217,8 +217,9 @@ ENABLE cleared with bands unstarted        frame_1080_band
 Lens corrector results
 ----------------------
 
-``make coverage-ldc`` ran every entry of the corrector's list (100, on its
-ten parameter sets), and every run passed. The figures come from one run in
+``make coverage-ldc`` ran the corrector's list without the whole-frame
+figure tests (see the cost section below), 101 entries on nine parameter
+sets, and every run passed. The figures come from one run in
 which the RTL did not change. Five exclusions were applied:
 
 - ``atw_ldc_regs.v``, the saturation of an event counter, which needs 2^32
@@ -241,13 +242,13 @@ unit          line                branch
 cache         100.0% (294/294)    100.0% (166/166)
 fetch         100.0% (44/44)      100.0% (64/64)
 filter        100.0% (18/18)      100.0% (22/22)
-frame         97.1% (67/69)       100.0% (22/22)
-mesh          100.0% (204/204)    100.0% (100/100)
+frame         100.0% (69/69)      100.0% (22/22)
+mesh          100.0% (208/208)    100.0% (100/100)
 out           100.0% (14/14)      100.0% (20/20)
 primitives    100.0% (33/33)      100.0% (34/34)
-regs          100.0% (257/257)    100.0% (78/78)
+regs          100.0% (272/272)    100.0% (84/84)
 top           100.0% (5/5)        100.0% (10/10)
-total         99.8% (936/938)     100.0% (516/516)
+total         100.0% (957/957)    100.0% (522/522)
 ============  ==================  ==================
 
 The top unit holds the vsync crossing and the reset bridge.
@@ -255,11 +256,7 @@ The top unit holds the vsync crossing and the reset bridge.
 carry no line points, and ``atw_ldc_mesh_lerp.v`` only arithmetic, so it has
 no branch points.
 
-The two lines not reached are in ``atw_ldc_frame.v``: an ABORT or
-SOFT_RESET request that meets the cycle in which the sequencer decides the
-frame start after a vsync. They are reachable from the ports, by an abort
-written within a few cycles of vsync, and the test list has no such test
-yet.
+Every line and branch outside the exclusions is reached.
 
 Some points are reached by one entry alone, so the list holds them only
 while that entry stays in it: the soft reset path by soft_reset_traffic, the
@@ -269,77 +266,68 @@ address path of fetch by high_addresses on 32-bit addresses.
 Lens corrector cover points
 ---------------------------
 
-The same run reached 41 of the 49 cover points of the corrector's test
+The same run reached every one of the 49 cover points of the corrector's test
 plan. A count is the number of cycles in which the property matched, summed
 over every run and parameter set.
 
 =====================================  ===========================  ==========
 property                               checker                      count
 =====================================  ===========================  ==========
-``c_pixel_in_two_entries``             atw_ldc_cache_cover_chk          29,688
-``c_pixel_in_three_entries``           atw_ldc_cache_cover_chk          58,246
-``c_split_for_collision``              atw_ldc_cache_cover_chk          39,128
-``c_split_for_free_entries``           atw_ldc_cache_cover_chk         107,064
-``c_fill_entries_all_busy``            atw_ldc_cache_cover_chk       3,499,381
-``c_request_queue_full``               atw_ldc_cache_cover_chk       8,999,065
-``c_reads_at_limit``                   atw_ldc_fetch_cover_chk       1,492,400
-``c_read_data_interleaved``            atw_ldc_fetch_cover_chk         660,868
-``c_line_error_slverr``                atw_ldc_fetch_cover_chk              65
+``c_empty_after_traffic``              atw_ldc_async_fifo_chk          499,116
+``c_full``                             atw_ldc_async_fifo_chk        2,097,847
+``c_fill_entries_all_busy``            atw_ldc_cache_cover_chk       1,387,010
+``c_pixel_in_three_entries``           atw_ldc_cache_cover_chk          12,858
+``c_pixel_in_two_entries``             atw_ldc_cache_cover_chk          12,050
+``c_request_queue_full``               atw_ldc_cache_cover_chk       2,197,132
+``c_split_for_collision``              atw_ldc_cache_cover_chk          21,490
+``c_split_for_free_entries``           atw_ldc_cache_cover_chk          16,288
+``c_abort_in_apply``                   atw_ldc_control_cover_chk             2
+``c_abort_in_drain``                   atw_ldc_control_cover_chk             6
+``c_abort_in_idle``                    atw_ldc_control_cover_chk            20
+``c_abort_in_reset``                   atw_ldc_control_cover_chk             1
+``c_abort_in_run``                     atw_ldc_control_cover_chk            67
+``c_abort_with_all_reads``             atw_ldc_control_cover_chk            52
+``c_commit_before_vsync_cycle``        atw_ldc_control_cover_chk             2
+``c_commit_in_vsync_cycle``            atw_ldc_control_cover_chk             2
+``c_commit_rejected``                  atw_ldc_control_cover_chk            33
+``c_cut_with_all_reads``               atw_ldc_control_cover_chk            52
+``c_soft_reset_in_apply``              atw_ldc_control_cover_chk             1
+``c_soft_reset_in_drain``              atw_ldc_control_cover_chk             5
+``c_soft_reset_in_idle``               atw_ldc_control_cover_chk           103
+``c_soft_reset_in_reset``              atw_ldc_control_cover_chk             1
+``c_soft_reset_in_run``                atw_ldc_control_cover_chk             8
+``c_soft_reset_with_all_reads``        atw_ldc_control_cover_chk             2
+``c_vsync_with_set_due``               atw_ldc_control_cover_chk             2
+``c_cancel_behind_fill_done``          atw_ldc_fetch_cover_chk               6
+``c_fill_cancelled``                   atw_ldc_fetch_cover_chk             123
 ``c_line_error_decerr``                atw_ldc_fetch_cover_chk              80
 ``c_line_error_on_later_beat``         atw_ldc_fetch_cover_chk               5
-``c_mesh_error_slverr``                atw_ldc_fetch_cover_chk              24
+``c_line_error_slverr``                atw_ldc_fetch_cover_chk              65
 ``c_mesh_error_decerr``                atw_ldc_fetch_cover_chk              20
-``c_fill_cancelled``                   atw_ldc_fetch_cover_chk              19
-``c_cancel_behind_fill_done``          atw_ldc_fetch_cover_chk               4
-``c_mesh_request_in_drain``            atw_ldc_fetch_cover_chk               0
-``c_commit_rejected``                  atw_ldc_control_cover_chk            33
-``c_commit_in_vsync_cycle``            atw_ldc_control_cover_chk             2
-``c_commit_before_vsync_cycle``        atw_ldc_control_cover_chk             2
-``c_vsync_with_set_due``               atw_ldc_control_cover_chk             0
-``c_cut_with_all_reads``               atw_ldc_control_cover_chk             2
-``c_abort_with_all_reads``             atw_ldc_control_cover_chk             4
-``c_soft_reset_with_all_reads``        atw_ldc_control_cover_chk             1
-``c_abort_in_idle``                    atw_ldc_control_cover_chk             2
-``c_abort_in_apply``                   atw_ldc_control_cover_chk             0
-``c_abort_in_run``                     atw_ldc_control_cover_chk             4
-``c_abort_in_drain``                   atw_ldc_control_cover_chk             0
-``c_abort_in_reset``                   atw_ldc_control_cover_chk             0
-``c_soft_reset_in_idle``               atw_ldc_control_cover_chk             1
-``c_soft_reset_in_apply``              atw_ldc_control_cover_chk             0
-``c_soft_reset_in_run``                atw_ldc_control_cover_chk             1
-``c_soft_reset_in_drain``              atw_ldc_control_cover_chk             0
-``c_soft_reset_in_reset``              atw_ldc_control_cover_chk             0
-``c_full``                             atw_ldc_async_fifo_chk        7,357,693
-``c_empty_after_traffic``              atw_ldc_async_fifo_chk        2,358,777
-``c_entry_discarded``                  atw_ldc_out_chk                     130
-``c_vsync_with_beat_held``             atw_ldc_out_chk                       8
-``c_beat_held_in_fifo_reset``          atw_ldc_out_chk                      24
-``c_write_pointer_jump``               atw_ldc_out_chk                      56
-``c_read_pointer_jump``                atw_ldc_out_chk                      35
-``c_pixel_dropped_in_flush``           atw_ldc_out_chk                       2
-``c_cut_by_vsync``                     atw_ldc_frame_chk                     8
+``c_mesh_error_slverr``                atw_ldc_fetch_cover_chk              24
+``c_mesh_request_in_drain``            atw_ldc_fetch_cover_chk              25
+``c_read_data_interleaved``            atw_ldc_fetch_cover_chk         443,312
+``c_reads_at_limit``                   atw_ldc_fetch_cover_chk         729,793
 ``c_cut_by_display_reset``             atw_ldc_frame_chk                    16
-``c_vsync_in_drain``                   atw_ldc_frame_chk                     4
-``c_soft_reset``                       atw_ldc_frame_chk                     2
-``c_pulse``                            atw_ldc_vsync_sync_chk              389
-``c_clk_end_frozen_with_entries``      atw_ldc_top_links_chk                46
+``c_cut_by_vsync``                     atw_ldc_frame_chk                    59
+``c_soft_reset``                       atw_ldc_frame_chk                   112
+``c_vsync_in_drain``                   atw_ldc_frame_chk                    14
+``c_beat_held_in_fifo_reset``          atw_ldc_out_chk                      22
+``c_entry_discarded``                  atw_ldc_out_chk                     130
+``c_pixel_dropped_in_flush``           atw_ldc_out_chk                       4
+``c_read_pointer_jump``                atw_ldc_out_chk                      36
+``c_vsync_with_beat_held``             atw_ldc_out_chk                       8
+``c_write_pointer_jump``               atw_ldc_out_chk                      59
+``c_clk_end_frozen_with_entries``      atw_ldc_top_links_chk                47
 ``c_display_end_frozen_with_toggle``   atw_ldc_top_links_chk                77
+``c_pulse``                            atw_ldc_vsync_sync_chk              683
 ``c_vsync_while_clk_in_reset``         atw_ldc_vsync_sync_chk               14
 =====================================  ===========================  ==========
 
-The eight points at zero fail ``make coverage`` until the test list reaches
-them:
-
-- an ABORT or SOFT_RESET written in the apply cycle after a vsync, in the
-  drain of a cut frame, and in the one cycle of a soft reset (six points),
-- a vsync while a due set waits, which needs a second vsync during the
-  drain of a cut frame,
-- a mesh burst taken during a drain, which needs a drain to start while a
-  mesh request waits for a read slot.
-
-Each is reachable from the ports. The counts of one or two come from the
-tests that aim at them, such as commit_vsync_cycle for the commit points and
-late_frame_inflight for the cut with every read in flight.
+The counts of one or two come from the tests that aim at them, such as
+commit_vsync_cycle for the commit points, late_frame_inflight for the cut
+with every read in flight and the control sequence tests for ABORT and
+SOFT_RESET in each sequencer state.
 
 Cost of the corrector's run
 ---------------------------
