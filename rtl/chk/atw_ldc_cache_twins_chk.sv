@@ -117,9 +117,28 @@ module atw_ldc_cache_twins_chk #(
     end
   end
 
+  // CHECK BITS
+  // Each property samples one bit computed here, because wide operands in a property slow
+  // the simulation down several times.
+  logic candidates_ok;
+  logic drain_count_ok;
+  logic busy_ok;
+  logic done_state_ok;
+  logic empty_ok;
+  logic drain_end_ok;
+
+  always_comb begin
+    candidates_ok = candidate_busy == '0 && candidate_range == '0 && candidate_repeat == '0;
+    drain_count_ok = !flush || int'(free_count) + int'(busy_count) <= MAX_READ_BURSTS;
+    busy_ok = fill_busy == busy;
+    done_state_ok = fill_done_state == done_taken && (fill_error_state & ~done_taken) == '0
+        && (fill_error_state & done_taken) == (error_taken & done_taken);
+    empty_ok = !fill_empty || (busy == '0 && !transit_valid);
+    drain_end_ok = !(flush_last && !flush) || busy == '0;
+  end
+
   a_candidates_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      candidate_busy == '0 && candidate_range == '0 && candidate_repeat == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) candidates_ok)
   else
     $error(
         "atw_ldc_cache: free list offers a busy, repeated or out-of-range entry (%b %b %b)",
@@ -129,13 +148,12 @@ module atw_ldc_cache_twins_chk #(
     );
 
   a_free_count_in_drain :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flush |-> int'(free_count) + int'(busy_count) <= MAX_READ_BURSTS)
+  assert property (@(posedge clk) disable iff (!rst_n) drain_count_ok)
   else $error("atw_ldc_cache: %0d entries listed free with %0d busy", free_count, busy_count);
 
   // LIFE CYCLE
   a_busy_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_busy == busy)
+  assert property (@(posedge clk) disable iff (!rst_n) busy_ok)
   else $error("atw_ldc_cache: busy fill entries %b, expected %b", fill_busy, busy);
 
   a_commit_honoured :
@@ -143,22 +161,20 @@ module atw_ldc_cache_twins_chk #(
   else $error("atw_ldc_cache: commit of fill entry %0d dropped outside flush", commit_id);
 
   a_done_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill_done_state == done_taken && (fill_error_state & ~done_taken) == '0
-      && (fill_error_state & done_taken) == (error_taken & done_taken))
+  assert property (@(posedge clk) disable iff (!rst_n) done_state_ok)
   else $error("atw_ldc_cache: fill done state %b, expected %b", fill_done_state, done_taken);
 
   a_fill_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_empty |-> busy == '0 && !transit_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) empty_ok)
   else $error("atw_ldc_cache: fill entries reported empty while %b busy", busy);
 
   a_drain_frees_all :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_last && !flush |-> busy == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) drain_end_ok)
   else $error("atw_ldc_cache: drain ended with fill entries %b busy", busy);
 
   // QUEUE ORDER
   // Every entry leaves the queue once, in the order it entered, unchanged.
-  logic [     ENTRY_W-1:0] scoreboard                              [SCOREBOARD];
+  bit   [     ENTRY_W-1:0] scoreboard                              [SCOREBOARD];
   logic [SCOREBOARD_W-1:0] scoreboard_head;
   logic [SCOREBOARD_W-1:0] scoreboard_tail;
   logic [  SCOREBOARD_W:0] scoreboard_count;
@@ -183,9 +199,16 @@ module atw_ldc_cache_twins_chk #(
     end
   end
 
+  // The compare is made here, so that the property samples one bit rather than the
+  // scoreboard, which made the simulation several times slower.
+  logic order_kept;
+
+  always_comb begin
+    order_kept = !head_fire || (scoreboard_count != '0 && head_data == scoreboard[scoreboard_head]);
+  end
+
   a_queue_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_fire |-> scoreboard_count != '0 && head_data == scoreboard[scoreboard_head])
+  assert property (@(posedge clk) disable iff (!rst_n) order_kept)
   else $error("atw_ldc_cache: request queue entry out of order or changed");
 
   a_queue_empty :
