@@ -14,6 +14,10 @@ FORMAL_TIMEOUT ?= 240
 FORMAL_TIMEOUT_wr_retire_prove ?= 600
 FORMAL_SBY ?= sby
 
+# Tasks that fail on the present RTL, each a known issue of the README. They still run and are
+# reported, and do not fail the target.
+FORMAL_KNOWN_FAILURES ?=
+
 # Proofs run FORMAL_JOBS at a time, each solver on one core, and their verdicts are printed in
 # list order. An empty list fails, since it proves nothing.
 FORMAL_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 4 ? 4 : n )))
@@ -27,8 +31,15 @@ formal:
 	@status=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$(FORMAL_BUILD)/$$(echo $$proof | tr : _).result; \
-	  if [ -f $$result ]; then cat $$result; else echo "FAIL $$proof: no verdict"; status=1; fi; \
-	  grep -q '^PASS' $$result 2>/dev/null || status=1; \
+	  if [ -f $$result ]; then cat $$result; else echo "FAIL $$proof: no verdict"; fi; \
+	  if ! grep -q '^PASS' $$result 2>/dev/null; then \
+	    case " $(FORMAL_KNOWN_FAILURES) " in \
+	      *" $$proof "*) echo "  known issue: $$proof fails, listed in FORMAL_KNOWN_FAILURES";; \
+	      *) status=1;; \
+	    esac; \
+	  elif case " $(FORMAL_KNOWN_FAILURES) " in *" $$proof "*) true;; *) false;; esac; then \
+	    echo "  known issue $$proof now passes"; \
+	  fi; \
 	done; \
 	exit $$status
 
@@ -48,7 +59,8 @@ $(call formal_result,$(1)):
 	case $$$$mode in \
 	  bmc) scope="bounded, depth $$$$depth";; \
 	  cover) scope="every cover reached within $$$$depth steps";; \
-	  *) scope="unbounded, induction depth $$$$depth";; \
+	  *) scope="unbounded, induction depth $$$$depth"; \
+	     [ -n "$$$$depth" ] || scope="unbounded, property-directed reachability";; \
 	esac; \
 	if [ $$$$code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' $$$$log; then \
 	  echo "PASS $$$$name $$$$task ($$$$scope, $$$${seconds} s)" >$$@; \
