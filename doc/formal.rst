@@ -12,8 +12,10 @@ checkers did not already hold are restated as concurrent assertions in the
 bound checkers ``rtl/chk/atw_wr_retire_twins_chk.sv`` and ``rtl/chk/atw_tcache_twins_chk.sv``, so that every simulation
 checks them too.
 
-``make formal`` runs every task under ``build/formal`` and prints one line per
-task with its result, its depth and its run time. It fails when a task fails,
+``make formal`` runs every task of both blocks under ``build/formal``,
+``FORMAL_JOBS`` at a time (the number of cores, at most four), each solver on
+one core, and prints one line per task in list order with its result, its
+depth and its run time. An empty list fails. It fails when a task fails,
 ends in an error, stays undecided or runs past ``FORMAL_TIMEOUT`` (240 s). The
 retirement proof has a limit of its own, ``FORMAL_TIMEOUT_wr_retire_prove``
 (600 s), because its induction step is a single solver call of several
@@ -46,7 +48,7 @@ properties. The retirement proof runs with Bitwuzla on the design after
 ``--syn``. Yices had not closed its induction step after 10 minutes,
 Boolector after 5, and PDR had not converged after 4. The times are those of
 one run on a shared 8-core machine and vary by up to a factor of two between
-runs. The whole ``make formal`` takes about seven minutes.
+runs. The engine's tasks take about seven minutes one after another.
 
 The cover tasks reach, within their depths, a band retired with a write error
 (step 6) and a second band retired (step 8) for wr_retire, an entry that
@@ -433,3 +435,277 @@ Limits:
   16-bit entry.
 - The soft reset's one-cycle reset after the drain is not modelled. It
   resets units that the drain has already emptied.
+
+Output FIFO, fetch addresses and abort
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three harnesses cover the corrector's ports: the output FIFO across its two
+clocks, the AR addresses of fetch, and ABORT_DONE against the reads on AXI.
+The fetch and abort harnesses share the fetch unit in its environment, with
+its models and invariants, from ``dv/formal/atw_ldc_fetch_model.svh``.
+
+==========================  =========================  =======================  ===========================  ======
+task                        units                      sizes                    result                       time
+==========================  =========================  =======================  ===========================  ======
+ldc_fifo:gray               atw_ldc_async_fifo         DEPTH = 4, WIDTH = 1     unbounded, PDR               1 s
+ldc_fifo:order              as above                   as above                 unbounded, PDR               53 s
+ldc_fifo:shown              as above                   as above                 unbounded, PDR               206 s
+ldc_fifo:room               as above                   as above                 unbounded, PDR               238 s
+ldc_fifo:bridge             atw_ldc_async_fifo,        as above                 fails at step 6              1 s
+                            atw_ldc_reset_bridge
+ldc_fifo:bridge_warm        as above                   as above                 fails at step 68             2 s
+ldc_fetch:prove             atw_ldc_fetch              MAX_READ_BURSTS = 8,     unbounded, k = 1             18 s
+                                                       AXI_DATA_WIDTH = 256,
+                                                       AXI_ADDR_WIDTH = 32
+ldc_fetch:prove_wide        atw_ldc_fetch              as above,                unbounded, k = 1             13 s
+                                                       AXI_ADDR_WIDTH = 40
+ldc_abort:prove             atw_ldc_frame,             as ldc_fetch:prove       unbounded, k = 1             10 s
+                            atw_ldc_fetch
+==========================  =========================  =======================  ===========================  ======
+
+The times are from one run of ``make ldc-formal FORMAL_JOBS=2`` on the
+shared 8-core machine. An earlier run gave about the same figures, with the
+abort cover at 89 s. The three cover tasks take 38 s (FIFO), 5 s (fetch) and
+50 s (abort). The shown and room tasks run past the 240 s default and have
+limits of 600 s each, ``FORMAL_TIMEOUT_ldc_fifo_shown`` and
+``FORMAL_TIMEOUT_ldc_fifo_room``. The two bridge tasks fail, and so does
+``make ldc-formal`` with them, as described below.
+
+Output FIFO
+^^^^^^^^^^^
+
+The harness runs SymbiYosys in multiclock mode with ``clk`` and
+``display_clk`` as two free clocks, so the edges of the two clocks come in
+any order and either clock may stop. The synchronizers are modelled as what
+they are in the RTL, two flops each, so metastability is not modelled. The
+Gray property below is what makes the crossing safe against it, because a
+pointer that changes one bit per edge is sampled either before or after the
+change.
+
+Both resets are low at power-up, synchronous to their own clocks, and each
+can be asserted alone for any number of cycles. In the gray, order, shown
+and room tasks the FIFO's two ends follow the reset crossing's contract from
+the specification's Clocks and resets section directly:
+
+- A reset on either side starts an episode, which the other end joins at a
+  later edge of its own clock.
+- An end clears its pointer only while the other end is in reset.
+- An end leaves reset once its own reset is released and both ends have
+  cleared their pointers in the episode.
+
+Proved:
+
+- gray: each Gray pointer changes at most one bit per edge of its own
+  clock. The only other change is the clear to zero, and it comes only
+  while the far end is held in reset.
+- order: while both ends run, a read never happens with no entry written
+  and not yet read, a write never happens with ``DEPTH`` entries unread,
+  and an entry chosen freely is read after exactly the entries written
+  before it and with its data. Each end numbers its transfers from its own
+  reset, so the level is counted from the handshakes, not from the pointers.
+  Entries are therefore read once each, in order.
+- shown: once no write has happened for three display edges with both ends
+  out of reset, ``m_valid`` is high whenever an entry is unread, so no entry
+  stays hidden.
+- room: once no read has happened for three clk edges with both ends out of
+  reset, ``s_ready`` is high whenever fewer than ``DEPTH`` entries are
+  unread.
+
+The four tasks are proved by PDR. k-induction with Yices at depth 4 failed
+without invariants. More depth does not help, because with free clocks a
+trace can hold both clocks still, so only invariants that hold across every
+single edge would close it. We have not written them for the pointers, the
+synchronizer chains and the reset episodes. With the shown and room checks
+in one task, PDR took 530 s, so they are split. Apart they still take three
+to four minutes each.
+
+The bridge tasks put ``atw_ldc_reset_bridge`` between the two resets and the
+FIFO, as in the top level, and check all four groups. Both fail on the
+present RTL:
+
+- bridge (power-up resets of any length, as the specification allows):
+  fails at step 6. The acknowledge synchronizer of the clk side powers up
+  high, the clk side takes that for the acknowledge of its request, and the
+  write end clears its pointer after the read end has left reset.
+- bridge_warm (both resets held at power-up for 8 edges of each clock):
+  fails at step 68 with an entry shown while none is unread. PDR finds a
+  different trace in each run (step 71, with the level past ``DEPTH``, in
+  another), and with the Gray check alone it fails at step 56. There an
+  acknowledge of an earlier handshake, still on its way through the
+  synchronizers while the display clock is slow, is taken for the
+  acknowledge of a new ``rst_n``, so the write end clears its pointer while
+  the read end runs, and the read end sees the jump.
+
+Fetch addresses
+^^^^^^^^^^^^^^^
+
+atw_ldc_fetch is proved whole at a 32-bit address, the smallest, and at the
+default build's 40 bits, where the base add carries into the upper bits.
+The active configuration is free but changes only while fetch reports
+itself idle and no request is offered, and it passes validation rules 1, 2,
+4, 5 and 6, with the mesh given as its rows (2 to 129) and bursts per row
+(1 to 33).
+
+Proved, for every AR presented:
+
+- The address is 64-byte aligned and ``ARID`` is at most
+  ``MAX_READ_BURSTS``.
+- A line fill is for a request fetch has taken and not yet answered with a
+  fill done, with no read of its ID in flight, at ``SRC_BASE + row SRC_PITCH
+  + 64 column`` of that request, the row below ``SRC_SIZE.HEIGHT`` and the
+  column below ``ceil(SRC_SIZE.WIDTH / 16)``.
+- A mesh burst is at ``MESH_BASE + row MESH_PITCH + 64 burst`` for a row and
+  burst of the mesh array. Which mesh request it answers is checked in
+  simulation only (``a_mesh_address``).
+
+Each burst thus lies in its own row's lines, since ``SRC_PITCH`` is at
+least ``64 ceil(SRC_SIZE.WIDTH / 16)`` (rule 2), and the row lies inside
+the buffer, which rule 3 keeps below the top of the address space. Rules 3
+and 7 are not assumed, because their products slowed the solvers, so the
+addresses are compared modulo the address space and those two rules are
+what keep the sum from wrapping.
+
+The harness forms row times pitch from the two 10-bit halves of the pitch,
+beside the unit's two partial products, and a lemma in the same task shows
+that row times pitch plus the line offset fits the unit's 31-bit offset for
+every 11-bit row, 20-bit pitch and 7-bit column. The sum of the halves is
+the product of the whole pitch, but Yices, Bitwuzla, Boolector and PDR each
+ran for 5 minutes on that identity alone without closing it.
+
+Assumed:
+
+- The cache asks for a source row below the height and a 16-texel column
+  that holds texels, and reuses a fill ID only after its fill done.
+- The mesh unit asks for a row and burst of the mesh array.
+- The slave answers only IDs with a read in flight, in whole bursts with
+  ``RLAST`` on the last beat, and holds a beat until ``RREADY``.
+
+The invariants tie the unit to the models. Each open fill ID sits in
+exactly one place (the request queue, an address stage, the AR register,
+the bus, the cancel queue or the fill-done register), every place holds the
+operands of its request, the outstanding count equals the busy stages, the
+AR register and the reads on the bus, and each stage's products and sums
+match the model's. The induction step closes at depth 1 with Bitwuzla in
+under 20 s. Yices had not closed it after 10 minutes. A bounded check is
+no fallback here, since at depth 12 it had not finished after 10 minutes.
+
+ABORT_DONE
+^^^^^^^^^^
+
+The harness holds the frame sequencer and fetch, the two units whose state
+decides when the drain ends. Fetch takes the sequencer's flush and its soft
+reset, and the bus model keeps its own state across the soft reset.
+``rst_n`` is asserted at power-up only, since the specification allows it in
+traffic only with the reset of the memory. The mesh unit, the cache and the
+filter are left out. Their idle reports are free, held to the rule that a
+unit reporting itself idle offers no request in that cycle.
+
+Proved:
+
+- In the cycle of ``ev_abort_done`` and in the next, in which ABORT_DONE and
+  its interrupt bit rise, no read is outstanding on AXI and no AR is
+  presented.
+- In the cycle of ``ev_abort_done``, fetch reports itself idle and holds no
+  fill request without its fill done, and one of the two cycles before had
+  flush with every unit reporting idle, the cache included. The second is
+  the case when a soft reset came in between.
+- The units are held in soft reset only in the cycle after a drain has
+  ended, with nothing in flight.
+
+The fetch invariants above, and two on the sequencer (flush is high exactly
+in the drain and soft-reset states, and the soft reset only in the latter),
+close the induction at depth 1 with Bitwuzla.
+
+What the harness leaves out:
+
+- The request queue and the fill entries are in the cache, which is not in
+  the harness. Here their emptiness at ABORT_DONE rests on ``cache_idle``,
+  which the cache raises only with its queue and fill entries empty. That
+  link is checked in simulation by ``a_abort_done_drained``, and the idle
+  rules assumed here by ``a_mesh_idle_no_request`` and
+  ``a_cache_idle_no_request``, all in atw_ldc_top_chk.
+- The register unit is left out, so that ABORT_DONE and its interrupt bit
+  rise in the cycle after ``ev_abort_done`` is taken from the RTL, not
+  proved.
+- The mesh unit's own count of its bursts is not modelled. The reads on the
+  bus are counted by the harness, whatever unit asked for them.
+
+Cover tasks
+^^^^^^^^^^^
+
+- FIFO (depth 48): a watched entry read (step 14), a read after a reset that
+  dropped entries (step 20), the FIFO full after more than ``2 DEPTH``
+  writes, so the write pointer has wrapped (step 35), and empty after more
+  than ``2 DEPTH`` reads (step 42).
+- fetch (depth 16): a mesh burst at the last burst of the last mesh row
+  (step 7), a line fill whose burst ends at the source buffer's last byte
+  (step 8), a fill done for a cancelled fill (step 9), and eight reads in
+  flight (step 14).
+- abort (depth 32): ABORT_DONE after a fill was cancelled in the drain (step
+  11), after reads were in flight during the abort (step 12), and after all
+  eight reads were in flight during it (step 26).
+
+Concurrent twins
+^^^^^^^^^^^^^^^^
+
+=====================================  ==============================================
+property                               concurrent assertion
+=====================================  ==============================================
+Gray step, clear only while the far    ``a_write_gray_one_bit``,
+end is held                            ``a_read_gray_one_bit``,
+                                       ``a_write_clear_far_held``,
+                                       ``a_read_clear_far_held`` (atw_ldc_async_fifo_chk)
+entries read once, in order            ``a_read_by_number``, ``a_write_by_number``
+                                       (atw_ldc_async_fifo_chk)
+no hidden entry, no unused room        ``a_no_hidden_entry``, ``a_no_unused_room``
+                                       (atw_ldc_async_fifo_chk)
+AR address of a fill or mesh request   ``a_fill_address``, ``a_mesh_address``,
+                                       ``a_ar_aligned`` (atw_ldc_fetch_chk)
+fill AR for an open ID, none in        ``a_fill_id_unique`` (atw_ldc_fetch_chk)
+flight
+burst inside the source or mesh        ``a_fill_read_inside``, ``a_mesh_read_inside``
+buffer                                 (atw_ldc_top_chk)
+no read at ABORT_DONE                  ``a_abort_done_no_reads`` (atw_ldc_top_chk)
+fetch and cache drained at             ``a_abort_done_drained`` (atw_ldc_top_chk)
+ABORT_DONE
+=====================================  ==============================================
+
+The FIFO twins number each end's transfers and keep a copy of each entry by
+number, so they check every entry, not one watched entry. The fetch
+properties' twins were already in the fetch and top-level checkers.
+
+Deliberate faults
+^^^^^^^^^^^^^^^^^
+
+Each proof was shown to fail on a fault planted in a copy of the RTL outside
+the repository. PDR gives a trace from reset. The induction tasks were run
+as bounded checks of depth 14 on the same harness, with Yices.
+
+============  ============================================  ============================================
+task          fault                                         result
+============  ============================================  ============================================
+gray          write Gray code formed with a shift of two    fails at step 15: two bits change at once
+order         full when only the top bit of the read        fails at step 13: ``s_ready`` high with
+              pointer is inverted                           ``DEPTH`` entries unread
+shown         ``empty_reg`` stays set once set              fails at step 14: entry written, none shown
+room          ``full_reg`` stays set once set               fails at step 9: room left, ``s_ready`` low
+prove         upper partial product taken one pitch bit     fails at step 4: the unit's upper product
+              low                                           differs from the model's
+prove_wide    carry into the upper address bits dropped     fails at step 6: the AR address differs
+                                                            from base plus offset
+abort         drain ends without fetch idle                 fails at step 5: soft reset with reads in
+                                                            flight. With soft resets assumed away in a
+                                                            copy of the harness, fails at step 5: fetch
+                                                            not idle and a fill open at ABORT_DONE
+============  ============================================  ============================================
+
+Limits:
+
+- The FIFO is proved at 4 entries of 1 bit, not 64 of 26, with ideal
+  synchronizers. Its proof of record uses the reset contract, not the
+  bridge, because the bridge tasks fail.
+- The fetch proofs cover ``MAX_READ_BURSTS = 8`` and 256-bit data only. A
+  count that is not a power of two is not proved.
+- Rules 3 and 7 are an argument on top of the proof, not part of it.
+- The abort proof leaves out the cache, the mesh unit, the filter and the
+  register unit, as listed above.

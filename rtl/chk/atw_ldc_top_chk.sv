@@ -40,7 +40,17 @@ module atw_ldc_top_chk #(
     input logic [$clog2(MAX_READ_BURSTS):0] m_axi_rid,
     input logic                             m_axi_rlast,
     input logic                             m_axi_rvalid,
-    input logic                             m_axi_rready
+    input logic                             m_axi_rready,
+
+    // Abort and the units' idle reports
+    input logic                                  ev_abort_done,
+    input logic                                  mesh_idle,
+    input logic                                  cache_idle,
+    input logic                                  fetch_idle,
+    input logic                                  mesh_req_valid,
+    input logic                                  fill_req_valid,
+    input logic                                  cache_queue_empty,
+    input logic [2**$clog2(MAX_READ_BURSTS)-1:0] cache_fill_busy
 );
 
   localparam int AW = AXI_ADDR_WIDTH;
@@ -223,6 +233,29 @@ module atw_ldc_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !is_mesh |-> in_source)
   else $error("atw_ldc_top: line fill at %h outside the source frame", m_axi_araddr);
 
+  // ABORT
+  // ABORT_DONE and its interrupt bit rise in the cycle after ev_abort_done. No read is outstanding
+  // or presented on AR in either cycle, and in the first fetch is idle and the cache's request
+  // queue and fill entries are empty.
+  a_abort_done_no_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_abort_done |->
+      reads_outstanding == '0 && !m_axi_arvalid ##1 reads_outstanding == '0 && !m_axi_arvalid)
+  else $error("atw_ldc_top: ABORT_DONE with %0d reads outstanding", reads_outstanding);
+
+  a_abort_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_abort_done |->
+      fetch_idle && cache_queue_empty && cache_fill_busy == '0)
+  else $error("atw_ldc_top: ABORT_DONE with fetch or the cache still holding work");
+
+  // A unit that reports itself idle offers no request. The abort proof assumes both rules.
+  a_mesh_idle_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) mesh_idle |-> !mesh_req_valid)
+  else $error("atw_ldc_top: mesh request while the mesh unit reports idle");
+
+  a_cache_idle_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !unit_rst_n) cache_idle |-> !fill_req_valid)
+  else $error("atw_ldc_top: fill request while the cache reports idle");
+
 endmodule
 
 bind atw_ldc_top atw_ldc_top_chk #(
@@ -230,33 +263,41 @@ bind atw_ldc_top atw_ldc_top_chk #(
     .AXI_ADDR_WIDTH (AXI_ADDR_WIDTH),
     .MAX_READ_BURSTS(MAX_READ_BURSTS)
 ) u_top_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .unit_rst_n    (unit_rst_n),
-    .cfg_src_base  (cfg_src_base),
-    .cfg_src_pitch (cfg_src_pitch),
-    .cfg_src_width (cfg_src_width),
-    .cfg_src_height(cfg_src_height),
-    .cfg_out_width (cfg_out_width),
-    .cfg_out_height(cfg_out_height),
-    .cfg_mesh_base (cfg_mesh_base),
-    .cfg_mesh_pitch(cfg_mesh_pitch),
-    .cfg_grid_log2 (cfg_grid_log2),
-    .s_apb_psel    (s_apb_psel),
-    .s_apb_penable (s_apb_penable),
-    .s_apb_pready  (s_apb_pready),
-    .s_apb_pslverr (s_apb_pslverr),
-    .m_axi_arid    (m_axi_arid),
-    .m_axi_araddr  (m_axi_araddr),
-    .m_axi_arlen   (m_axi_arlen),
-    .m_axi_arsize  (m_axi_arsize),
-    .m_axi_arburst (m_axi_arburst),
-    .m_axi_arcache (m_axi_arcache),
-    .m_axi_arprot  (m_axi_arprot),
-    .m_axi_arvalid (m_axi_arvalid),
-    .m_axi_arready (m_axi_arready),
-    .m_axi_rid     (m_axi_rid),
-    .m_axi_rlast   (m_axi_rlast),
-    .m_axi_rvalid  (m_axi_rvalid),
-    .m_axi_rready  (m_axi_rready)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .unit_rst_n       (unit_rst_n),
+    .cfg_src_base     (cfg_src_base),
+    .cfg_src_pitch    (cfg_src_pitch),
+    .cfg_src_width    (cfg_src_width),
+    .cfg_src_height   (cfg_src_height),
+    .cfg_out_width    (cfg_out_width),
+    .cfg_out_height   (cfg_out_height),
+    .cfg_mesh_base    (cfg_mesh_base),
+    .cfg_mesh_pitch   (cfg_mesh_pitch),
+    .cfg_grid_log2    (cfg_grid_log2),
+    .s_apb_psel       (s_apb_psel),
+    .s_apb_penable    (s_apb_penable),
+    .s_apb_pready     (s_apb_pready),
+    .s_apb_pslverr    (s_apb_pslverr),
+    .m_axi_arid       (m_axi_arid),
+    .m_axi_araddr     (m_axi_araddr),
+    .m_axi_arlen      (m_axi_arlen),
+    .m_axi_arsize     (m_axi_arsize),
+    .m_axi_arburst    (m_axi_arburst),
+    .m_axi_arcache    (m_axi_arcache),
+    .m_axi_arprot     (m_axi_arprot),
+    .m_axi_arvalid    (m_axi_arvalid),
+    .m_axi_arready    (m_axi_arready),
+    .m_axi_rid        (m_axi_rid),
+    .m_axi_rlast      (m_axi_rlast),
+    .m_axi_rvalid     (m_axi_rvalid),
+    .m_axi_rready     (m_axi_rready),
+    .ev_abort_done    (ev_abort_done),
+    .mesh_idle        (mesh_idle),
+    .cache_idle       (cache_idle),
+    .fetch_idle       (fetch_idle),
+    .mesh_req_valid   (mesh_req_valid),
+    .fill_req_valid   (fill_req_valid),
+    .cache_queue_empty(u_cache.queue_empty),
+    .cache_fill_busy  (u_cache.fill_busy)
 );

@@ -1,0 +1,12 @@
+# LENS CORRECTOR OUTPUT FIFO, FETCH ADDRESSES AND ABORT
+LDC_IO_PROOFS := ldc_fifo:gray ldc_fifo:order ldc_fifo:shown ldc_fifo:room ldc_fifo:bridge \
+	ldc_fifo:bridge_warm ldc_fifo:cover ldc_fetch:prove ldc_fetch:prove_wide ldc_fetch:cover \
+	ldc_abort:prove ldc_abort:cover
+FORMAL_PROOFS += $(LDC_IO_PROOFS)
+LDC_FORMAL_PROOFS += $(LDC_IO_PROOFS)
+# PDR takes three to four minutes on each of these two, more when the machine is loaded.
+FORMAL_TIMEOUT_ldc_fifo_shown ?= 600
+FORMAL_TIMEOUT_ldc_fifo_room ?= 600
+# The output FIFO driven through the reset bridge from free power-up states fails: a stale
+# acknowledge is taken as the answer to a new request (README, known issues).
+FORMAL_KNOWN_FAILURES += ldc_fifo:bridge ldc_fifo:bridge_warm
