@@ -42,8 +42,16 @@ acknowledged, its reset has ended and the acknowledge has fallen again. The
 other side holds its ends in reset for as long as it sees the request. Both
 ends of every crossing are therefore in reset together after any reset, and
 neither leaves reset before both sides have seen it and both resets are
-released. A reset that comes while the acknowledge of an earlier request is
-still high starts a new handshake as soon as it falls.
+released.
+
+An acknowledge counts only for the request it answers, whatever the power-up
+state and the clock ratio. Its synchronizer is cleared at the edge where the
+request rises and while the request is up in reset, and a request
+synchronizer is cleared only while the receiving side is in reset with its
+own request up. A side whose request has fallen takes the acknowledge as
+gone only while it does not see the other side's request. A reset that comes
+while the acknowledge of an earlier request is still high starts a new
+handshake as soon as it is gone.
 
 An end in reset takes no transfer and holds its synchronizers cleared, but
 it keeps what it sends across (its Gray pointer, and on the display side the
@@ -72,11 +80,10 @@ B     second other edge after A                   request seen, other ends in
                                                   reset from the next other
                                                   edge, which clears their
                                                   pointer and toggle
-C     second own edge after B                     acknowledge seen, own pointer
-                                                  and toggle cleared at the
-                                                  next own edge
-D     own edge after C, or the first own edge     request falls
-      with the reset high if that is later
+C     second own edge after B, or the second      acknowledge seen, own pointer
+      own edge with the reset high if that is     and toggle cleared at the
+      later                                       next own edge
+D     own edge after C                            request falls
 E     second other edge after D                   request gone, other ends out
                                                   of reset from the next other
                                                   edge
@@ -84,6 +91,9 @@ F     second own edge after E                     acknowledge gone
 G     second own edge after F                     own ends out of reset from
                                                   this edge
 ====  ==========================================  ==============================
+
+For a one-cycle reset C is always the second own edge after B, because that
+edge is never earlier than the second own edge with the reset high.
 
 Only the ends of the output FIFO and of the vsync crossing follow these
 steps, each on its own side. The stream's output register (``TVALID`` and

@@ -17,57 +17,91 @@ module atw_ldc_reset_bridge #(
   reg  clk_owed_reg;  // a handshake must end before the clk side leaves reset
   reg  clk_request_reg;  // rst_n passed to the display side
   reg  clk_returning_reg;  // request dropped, acknowledge not yet fallen
+  reg  clk_settled_reg;  // rst_n high at the last clk edge
+  wire clk_request_next;
+  wire clk_request_done;
+  wire clk_request_gone;
   wire clk_request_ack;  // clk_request_seen back in clk
+  wire clk_ack_sync_rst_n;
   wire display_request_seen;  // display_request_reg in clk
+  wire display_request_sync_rst_n;
 
   // DISPLAY SIDE
   reg  display_owed_reg;
   reg  display_request_reg;  // display_rst_n passed to the clk side
   reg  display_returning_reg;
+  reg  display_settled_reg;
+  wire display_request_next;
+  wire display_request_done;
+  wire display_request_gone;
   wire display_request_ack;  // display_request_seen back in display_clk
+  wire display_ack_sync_rst_n;
   wire clk_request_seen;  // clk_request_reg in display_clk
+  wire clk_request_sync_rst_n;
 
   // HANDSHAKES
-  // A request rises only while its acknowledge is low and stays up until the
-  // acknowledge is back and the reset is over. A reset that finds the
-  // acknowledge still high, from the last handshake or a stale one, leaves a
-  // handshake owed, which starts as soon as the acknowledge falls. Only an
-  // acknowledge of this side's own request holds it in reset.
+  // A request rises only while its acknowledge is low and stays up until the acknowledge is back,
+  // the reset is over and the side has had one edge out of reset. The return waits for the
+  // acknowledge to fall while the other side's request is not seen, because that side's reset
+  // clears the chain the acknowledge comes from and a low seen then is not the answer to the fall.
+  assign clk_request_done = clk_request_reg && clk_request_ack && clk_settled_reg;
+  assign clk_request_gone = !clk_request_ack && !display_request_seen;
+  assign clk_request_next = rst_n ? !clk_request_done &&
+      (clk_request_reg || (clk_owed_reg && !clk_returning_reg && !clk_request_ack)) :
+      clk_request_reg || (!clk_returning_reg && !clk_request_ack);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       clk_owed_reg      <= 1'b1;
-      clk_request_reg   <= clk_request_reg || !clk_request_ack;
-      clk_returning_reg <= clk_returning_reg && clk_request_ack;
+      clk_settled_reg   <= 1'b0;
+      clk_request_reg   <= clk_request_next;
+      clk_returning_reg <= clk_returning_reg && !clk_request_gone;
     end else begin
-      clk_owed_reg      <= clk_owed_reg && !(clk_request_reg && clk_request_ack);
-      clk_request_reg   <= !clk_request_ack && (clk_request_reg || clk_owed_reg);
-      clk_returning_reg <= (clk_request_reg || clk_returning_reg) && clk_request_ack;
+      clk_owed_reg      <= clk_owed_reg && !clk_request_done;
+      clk_settled_reg   <= 1'b1;
+      clk_request_reg   <= clk_request_next;
+      clk_returning_reg <= clk_request_done || (clk_returning_reg && !clk_request_gone);
     end
   end
+
+  assign display_request_done = display_request_reg && display_request_ack && display_settled_reg;
+  assign display_request_gone = !display_request_ack && !clk_request_seen;
+  assign display_request_next = display_rst_n ? !display_request_done &&
+      (display_request_reg ||
+       (display_owed_reg && !display_returning_reg && !display_request_ack)) :
+      display_request_reg || (!display_returning_reg && !display_request_ack);
 
   always @(posedge display_clk) begin
     if (!display_rst_n) begin
       display_owed_reg      <= 1'b1;
-      display_request_reg   <= display_request_reg || !display_request_ack;
-      display_returning_reg <= display_returning_reg && display_request_ack;
+      display_settled_reg   <= 1'b0;
+      display_request_reg   <= display_request_next;
+      display_returning_reg <= display_returning_reg && !display_request_gone;
     end else begin
-      display_owed_reg <= display_owed_reg && !(display_request_reg && display_request_ack);
-      display_request_reg <= !display_request_ack && (display_request_reg || display_owed_reg);
-      display_returning_reg <= (display_request_reg || display_returning_reg) &&
-          display_request_ack;
+      display_owed_reg <= display_owed_reg && !display_request_done;
+      display_settled_reg <= 1'b1;
+      display_request_reg <= display_request_next;
+      display_returning_reg <= display_request_done ||
+          (display_returning_reg && !display_request_gone);
     end
   end
 
   // CROSSINGS
-  // A request chain clears in the receiving side's own reset, which settles
-  // the loop at power-up. The acknowledge chains keep their value through
-  // reset, because the request logic reads them then. A request seen again
-  // after such a clear is stale, and the sender ignores its acknowledge.
+  // An acknowledge chain is cleared at the edge its request rises and while the request is up in
+  // reset, so a high left in it from an earlier handshake or from power-up is never taken as the
+  // answer. A request chain is cleared only while the receiving side is in reset with its own
+  // request up, which the sender can see.
+  assign clk_ack_sync_rst_n = (rst_n || !clk_request_reg) && (clk_request_reg || !clk_request_next);
+  assign display_ack_sync_rst_n = (display_rst_n || !display_request_reg) &&
+      (display_request_reg || !display_request_next);
+  assign clk_request_sync_rst_n = display_rst_n || !display_request_reg;
+  assign display_request_sync_rst_n = rst_n || !clk_request_reg;
+
   atw_sync #(
       .STAGES(SYNC_STAGES)
   ) u_clk_request_sync (
       .clk     (display_clk),
-      .rst_n   (display_rst_n),
+      .rst_n   (clk_request_sync_rst_n),
       .data_in (clk_request_reg),
       .data_out(clk_request_seen)
   );
@@ -76,7 +110,7 @@ module atw_ldc_reset_bridge #(
       .STAGES(SYNC_STAGES)
   ) u_clk_request_ack_sync (
       .clk     (clk),
-      .rst_n   (1'b1),
+      .rst_n   (clk_ack_sync_rst_n),
       .data_in (clk_request_seen),
       .data_out(clk_request_ack)
   );
@@ -85,7 +119,7 @@ module atw_ldc_reset_bridge #(
       .STAGES(SYNC_STAGES)
   ) u_display_request_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (display_request_sync_rst_n),
       .data_in (display_request_reg),
       .data_out(display_request_seen)
   );
@@ -94,7 +128,7 @@ module atw_ldc_reset_bridge #(
       .STAGES(SYNC_STAGES)
   ) u_display_request_ack_sync (
       .clk     (display_clk),
-      .rst_n   (1'b1),
+      .rst_n   (display_ack_sync_rst_n),
       .data_in (display_request_seen),
       .data_out(display_request_ack)
   );

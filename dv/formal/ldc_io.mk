@@ -7,6 +7,6 @@ LDC_FORMAL_PROOFS += $(LDC_IO_PROOFS)
 # PDR takes three to four minutes on each of these two, more when the machine is loaded.
 FORMAL_TIMEOUT_ldc_fifo_shown ?= 600
 FORMAL_TIMEOUT_ldc_fifo_room ?= 600
-# The output FIFO driven through the reset bridge from free power-up states fails: a stale
-# acknowledge is taken as the answer to a new request (README, known issues).
-FORMAL_KNOWN_FAILURES += ldc_fifo:bridge ldc_fifo:bridge_warm
+# Each bridge task takes about three minutes.
+FORMAL_TIMEOUT_ldc_fifo_bridge ?= 600
+FORMAL_TIMEOUT_ldc_fifo_bridge_warm ?= 600

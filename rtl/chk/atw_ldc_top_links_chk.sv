@@ -18,9 +18,11 @@ module atw_ldc_top_links_chk #(
     input logic clk_request,
     input logic clk_request_seen,
     input logic clk_request_ack,
+    input logic clk_returning,
     input logic display_request,
     input logic display_request_seen,
     input logic display_request_ack,
+    input logic display_returning,
 
     // What the crossing ends send across
     input logic [POINTER_W-1:0] write_gray,
@@ -83,10 +85,11 @@ module atw_ldc_top_links_chk #(
 );
 
   // RESET HANDSHAKE
-  // A request rises in reset once the last acknowledge has fallen, stays up until its
-  // acknowledge is back and the reset is over, and never rises while an acknowledge is up.
+  // A request rises in reset once the last handshake has returned and its acknowledge is low,
+  // stays up until its acknowledge is back and the reset is over, and never rises while an
+  // acknowledge is up.
   a_clk_request_on_reset :
-  assert property (@(posedge clk) !rst_n && !clk_request_ack |=> clk_request)
+  assert property (@(posedge clk) !rst_n && !clk_request_ack && !clk_returning |=> clk_request)
   else $error("atw_ldc_top: rst_n not passed to the display side");
 
   a_clk_request_held :
@@ -98,8 +101,8 @@ module atw_ldc_top_links_chk #(
   else $error("atw_ldc_top: clk request raised while the last acknowledge was up");
 
   a_display_request_on_reset :
-  assert property (@(posedge display_clk) !display_rst_n && !display_request_ack |=>
-      display_request)
+  assert property (@(posedge display_clk) !display_rst_n && !display_request_ack &&
+      !display_returning |=> display_request)
   else $error("atw_ldc_top: display_rst_n not passed to the clk side");
 
   a_display_request_held :
@@ -331,9 +334,11 @@ bind atw_ldc_top atw_ldc_top_links_chk #(
     .clk_request         (u_reset_bridge.clk_request_reg),
     .clk_request_seen    (u_reset_bridge.clk_request_seen),
     .clk_request_ack     (u_reset_bridge.clk_request_ack),
+    .clk_returning       (u_reset_bridge.clk_returning_reg),
     .display_request     (u_reset_bridge.display_request_reg),
     .display_request_seen(u_reset_bridge.display_request_seen),
     .display_request_ack (u_reset_bridge.display_request_ack),
+    .display_returning   (u_reset_bridge.display_returning_reg),
     .write_gray          (u_out.u_fifo.write_gray_reg),
     .read_gray           (u_out.u_fifo.read_gray_reg),
     .toggle              (u_vsync_sync.toggle_reg),
