@@ -252,8 +252,9 @@ fixes are in the lens corrector specification.
 Later findings on the lens corrector
 ------------------------------------
 
-Two faults were found in the corrector after its design was complete, one
-by a probe in simulation and one by its throughput tests. The reset fix
+Three faults were found in the corrector after its design was complete,
+one by a probe in simulation, one by its throughput tests and one by a
+formal proof of the reset crossing. The reset fix
 changed the reset crossing, so its plan was reviewed again in the same way
 as the first plan, and that review's findings follow in the next table.
 
@@ -291,6 +292,19 @@ as the first plan, and that review's findings follow in the next table.
        read once and the fill commits bound the throughput. Beyond it the
        figure is a known issue.
      - envelope_throughput on the 8-, 16- and 32-row builds, split_offsets
+   * - LR9
+     - The output FIFO driven through the reset bridge from free power-up
+       states, and back-to-back resets with a slow display clock. An
+       acknowledge left high in its synchronizer at power-up, or still on
+       its way from an earlier handshake, was taken for the answer to a
+       new request, and the write end cleared its pointer while the read
+       end ran.
+     - high
+     - An acknowledge chain is cleared when its request rises, a request
+       chain only while the receiving side is in reset with its own
+       request up, and a return ends only when the acknowledge is low with
+       the other side's request gone.
+     - the formal tasks ldc_fifo bridge and bridge_warm, the reset tests
 
 Reset crossing review
 ---------------------

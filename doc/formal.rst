@@ -451,9 +451,9 @@ ldc_fifo:gray               atw_ldc_async_fifo         DEPTH = 4, WIDTH = 1     
 ldc_fifo:order              as above                   as above                 unbounded, PDR               53 s
 ldc_fifo:shown              as above                   as above                 unbounded, PDR               206 s
 ldc_fifo:room               as above                   as above                 unbounded, PDR               238 s
-ldc_fifo:bridge             atw_ldc_async_fifo,        as above                 fails at step 6              1 s
+ldc_fifo:bridge             atw_ldc_async_fifo,        as above                 unbounded (PDR)              186 s
                             atw_ldc_reset_bridge
-ldc_fifo:bridge_warm        as above                   as above                 fails at step 68             2 s
+ldc_fifo:bridge_warm        as above                   as above                 unbounded (PDR)              178 s
 ldc_fetch:prove             atw_ldc_fetch              MAX_READ_BURSTS = 8,     unbounded, k = 1             18 s
                                                        AXI_DATA_WIDTH = 256,
                                                        AXI_ADDR_WIDTH = 32
@@ -468,8 +468,8 @@ shared 8-core machine. An earlier run gave about the same figures, with the
 abort cover at 89 s. The three cover tasks take 38 s (FIFO), 5 s (fetch) and
 50 s (abort). The shown and room tasks run past the 240 s default and have
 limits of 600 s each, ``FORMAL_TIMEOUT_ldc_fifo_shown`` and
-``FORMAL_TIMEOUT_ldc_fifo_room``. The two bridge tasks fail, and so does
-``make ldc-formal`` with them, as described below.
+``FORMAL_TIMEOUT_ldc_fifo_room``, and so have the two bridge tasks, which
+take about three minutes each.
 
 Output FIFO
 ^^^^^^^^^^^
@@ -520,21 +520,16 @@ in one task, PDR took 530 s, so they are split. Apart they still take three
 to four minutes each.
 
 The bridge tasks put ``atw_ldc_reset_bridge`` between the two resets and the
-FIFO, as in the top level, and check all four groups. Both fail on the
-present RTL:
-
-- bridge (power-up resets of any length, as the specification allows):
-  fails at step 6. The acknowledge synchronizer of the clk side powers up
-  high, the clk side takes that for the acknowledge of its request, and the
-  write end clears its pointer after the read end has left reset.
-- bridge_warm (both resets held at power-up for 8 edges of each clock):
-  fails at step 68 with an entry shown while none is unread. PDR finds a
-  different trace in each run (step 71, with the level past ``DEPTH``, in
-  another), and with the Gray check alone it fails at step 56. There an
-  acknowledge of an earlier handshake, still on its way through the
-  synchronizers while the display clock is slow, is taken for the
-  acknowledge of a new ``rst_n``, so the write end clears its pointer while
-  the read end runs, and the read end sees the jump.
+FIFO, as in the top level, and check all four groups: bridge with power-up
+resets of any length, as the specification allows, and bridge_warm with
+both resets held for 8 edges of each clock at power-up. Both failed on the
+first bridge, which took a stale acknowledge for the answer to a new
+request: at power-up, where the acknowledge synchronizer came up high, and
+with a slow display clock, where an acknowledge of an earlier handshake was
+still on its way. In both traces the write end cleared its pointer while
+the read end ran. The bridge now clears an acknowledge chain when its
+request rises, and both tasks pass (the lens corrector specification,
+Clocks and resets, gives the rule).
 
 Fetch addresses
 ^^^^^^^^^^^^^^^
@@ -702,8 +697,7 @@ abort         drain ends without fetch idle                 fails at step 5: sof
 Limits:
 
 - The FIFO is proved at 4 entries of 1 bit, not 64 of 26, with ideal
-  synchronizers. Its proof of record uses the reset contract, not the
-  bridge, because the bridge tasks fail.
+  synchronizers, so metastability itself is not modelled.
 - The fetch proofs cover ``MAX_READ_BURSTS = 8`` and 256-bit data only. A
   count that is not a power of two is not proved.
 - Rules 3 and 7 are an argument on top of the proof, not part of it.

@@ -10,9 +10,9 @@ for 425 MHz on ASAP7.
 
 This is release 1.0 of the block: `make check` and `make pnr` pass on the
 default build, with the figures below. The repository also holds the first
-companion block, the lens corrector (`atw_ldc_top`), described in its own
-section below. It builds and tests from its own file lists, without the
-engine.
+companion block, the lens corrector (`atw_ldc_top`), at its release 1.0 and
+described in its own section below. It builds, tests and lays out from its
+own file lists, without the engine.
 
 ```
  APB4 ──► atw_regs ── active configuration ──► every unit        irq
@@ -71,11 +71,12 @@ engine.
 - doc/ldc_specification.rst, doc/ldc_interface.rst and
   doc/ldc_fill_protocol.rst: the lens corrector's behaviour and arithmetic,
   its ports and registers, and the Murphi models of its cache fill protocol.
-- doc/ldc_test_plan.rst: the lens corrector's tests and checkers.
+- doc/ldc_test_plan.rst: the lens corrector's tests, checkers and cover points.
 - sw/atw_regs.h: the register header for software.
 - sw/atw_ldc_regs.h: the lens corrector's register header.
 - syn/README.rst: synthesis setup and figures.
-- syn/layout/README.rst: the layout, its settings and figures.
+- syn/layout/README.rst and syn/ldc_layout/README.rst: the layouts of the
+  engine and of the lens corrector, their settings and figures.
 - tools/README.rst: the tools behind each make target and their versions.
 
 ## Running
@@ -85,8 +86,8 @@ make check      # lint, elab, test, formal, coverage and mutants: the test comma
 make lint       # Verilator -Wall and slang on every parameter set
 make elab       # structural checks: no latch, loop, undriven or multiply driven net
 make test       # unit and top-level tests of the engine, then the lens corrector's test list
-make formal     # SymbiYosys proofs of retirement, fill bookkeeping, the queue and the read bound
-make coverage   # line and branch coverage under Verilator (at least 90%) and the RTL cover points
+make formal     # SymbiYosys proofs of both blocks, two or more at a time
+make coverage   # line and branch coverage of each block under Verilator (at least 90%) and its cover points
 make mutants    # the deliberate faults of dv/mutants (30 per block), each against its test
 make model      # Murphi models of the cache fill protocol (needs rumur)
 make synth      # synthesis of the default build at the slow corner
@@ -96,25 +97,43 @@ make ldc-lint   # lens corrector: Verilator -Wall and slang on ten parameter set
 make ldc-elab   # lens corrector: structural checks on the same ten sets
 make ldc-test   # lens corrector: top-level tests alone, "N passed, N failed"
 make ldc-units  # lens corrector: model self-test, SciPy check, cache unit testbench
-make ldc-synth  # lens corrector: synthesis of the default build at the slow corner
+make ldc-formal # lens corrector: its proofs alone
+make ldc-synth  # lens corrector: synthesis at the slow corner (LDC_<PARAMETER>=value for other builds)
+make ldc-pnr    # lens corrector: synthesis, then place and route at both corners, with the sign-off table
+make ldc-gate-check # lens corrector: equivalence of the netlists, a test and reset from X on the netlist
 ```
 
 `make check` runs the engine's steps, whose test step also runs the lens
 corrector's test list, and then `ldc-lint`, `ldc-elab` and `ldc-units`.
-`make mutants` judges both blocks' tables. `make model` runs the
-corrector's two Murphi models beside the engine's.
+`make formal`, `make coverage` and `make mutants` cover both blocks.
+`make model` runs the corrector's two Murphi models beside the engine's.
+Testbench builds share a compiler cache (ccache) in the build folder when
+ccache is installed.
 
 `.ci/run` installs what the tests need, builds the Python environment of the
 case checks (`make python-env`, NumPy and SciPy from dv/scripts/requirements.txt)
-and runs `make check`. On a clean clone with an empty HOME, held to two
-cores (`taskset -c 6,7`, so `nproc` gives 2), it took 91 minutes with the
-lens corrector's tests, mutants and proofs included. That run was made a few
-commits before the last, which add five equivalence proofs of a few
-seconds each, and its only failure was four corrector mutants that then had
-neither a proof nor a waiver and now have one or the other. The same run
-of the final code, held to the other six cores at the same time, passed in
-65 minutes. `make pnr` and the netlist checks run outside it. The tools
-behind each target and their versions are listed in tools/README.rst.
+and runs `make check`. Its steps were timed on fresh clones with an empty
+HOME, each clone held to two cores of its own (`taskset`, so `nproc` gives
+2), as three runs side by side on one machine, and every step passed:
+
+| steps of `make check` | time on two cores |
+|---|---|
+| lint, elab, test | 32.9 min |
+| formal, coverage | 30.1 min |
+| mutants, ldc-lint, ldc-elab, ldc-units | 12.9 min |
+| all, one after another | 75.8 min |
+
+That commit came before the corrector's output FIFO, reset bridge, fetch
+and abort proofs and the last fix of the reset bridge. The proofs add about
+17 minutes of processor time to `formal`; with two tasks at a time that is
+about 8.5 more minutes, so about 84 minutes for the final code. A single
+two-core run of the final code was not made.
+The time is kept down without dropping a test or a proof: formal runs its
+tasks two at a time, the testbench builds share a compiler cache, and the
+corrector's coverage leaves out the six whole-frame figure tests, which
+reach nothing the rest do not and still run in `make test`. `make pnr`,
+`make ldc-pnr` and the netlist checks run outside it. The tools behind
+each target and their versions are listed in tools/README.rst.
 
 ## Measured results
 
@@ -166,10 +185,10 @@ Throughput of the other builds, reported beside the bound that limits them
   k-induction does not close for it without invariants across the tag, queue
   and data pipelines. The retirement, queue and read bound proofs are
   unbounded.
-- `make check` takes 48 minutes on eight cores, above the half hour that CI
-  aims at. Coverage reruns the whole test list under Verilator, the
-  pose-range throughput adds six long entries to both runs, and the lens
-  corrector's steps add about 25 minutes of processor time.
+- `make check` takes about 84 minutes on two cores, and was not timed on
+  eight cores this time, so it is likely above the half hour that CI aims at
+  there. Coverage reruns each block's test list under Verilator, and the
+  pose-range and whole-frame entries are long.
 - Two mutants are waived (m21 and m25), each with its reason in the table.
 - The equivalence check runs with glitch and crossing checks off, because the
   block has two clocks. The display crossing is covered by its own unit bench,
@@ -178,6 +197,13 @@ Throughput of the other builds, reported beside the bound that limits them
   KLayout rule deck has not been run on the merged GDS.
 - Counter and pose-age saturation need 2^32 cycles and are not checked in
   simulation.
+- The engine's coverage counts from time zero. Verilator counts a
+  combinational block's plain lines once in the settle at time zero, and
+  counts taken before the first reset come from the random initial state,
+  so an arm that no state reaches after reset can count as covered. The
+  corrector's harness clears the counts at the release of reset and builds
+  with each always block whole. The engine's harness was left as it is, so
+  its figures did not change.
 - The latch cycle is internal. Tests bound it from the band's start line and
   its first plane-record read, and exact-cycle tests run with the display
   clock locked to `clk`.
@@ -190,7 +216,8 @@ Throughput of the other builds, reported beside the bound that limits them
 
 ## Lens corrector
 
-The lens corrector sits in the scanout path of one panel. It reads one eye's
+This is release 1.0 of the lens corrector. The lens corrector sits in the
+scanout path of one panel. It reads one eye's
 pitch-linear RGBA8 frame, resamples R, G and B each through its own source
 coordinate from a distortion mesh, so that the lens's geometric distortion
 and lateral chromatic aberration cancel, and sends the panel's pixels in
@@ -231,7 +258,10 @@ Features:
   next start of frame.
 - Two clocks: `display_vsync` crosses in by a toggle, pixels leave by a
   64-entry asynchronous FIFO with Gray pointers, and either reset can be
-  asserted alone.
+  asserted alone, for any number of cycles. Each reset crosses as a request
+  that the other side acknowledges, and an end in reset keeps its outgoing
+  pointer and toggle until the far end is held, so both ends of every
+  crossing are reset together and the far side never samples a jump.
 - Parameters: AXI data width 64, 128 or 256 bits; 8 to 64 outstanding read
   bursts; 8, 16 or 32 cached source rows per 16-texel column.
 
@@ -240,18 +270,35 @@ are checked by the tests named, which fail below their figures:
 
 | figure | result | target | make target |
 |---|---|---|---|
-| top-level tests, every pixel against the C++ model (77 entries on 10 builds) | 77 passed | all pass | `make ldc-test` |
+| top-level tests, every pixel against the C++ model (115 entries on 10 builds) | 115 passed | all pass | `make ldc-test` |
 | identity mesh, 1920x1080 random source | every pixel equals its source texel | exact | `make ldc-test` (identity_1080) |
 | accuracy against SciPy's map_coordinates, order 1, mode 'constant', target lens profile on a ramp source | at most 1 LSB over 2,073,498 pixels, 102 left out within 1/256 texel of an edge | at most 2 LSB | `make ldc-test` (lens_profile) |
-| pixels into the output FIFO per clk, target profile at 1920x1080, 160-cycle reads, `display_clk` at 425 MHz, measured on the stream | 0.941 (2,073,600 pixels in 2,204,192 cycles) | at least 0.85 | `make ldc-test` (target_throughput) |
+| pixels into the output FIFO per clk, target profile at 1920x1080, 160-cycle reads, `display_clk` at 425 MHz, measured on the stream | 0.941 (2,073,600 pixels in 2,204,202 cycles) | at least 0.85 | `make ldc-test` (target_throughput) |
+| the same at the edge of the cache window, R and B 14 texels apart on nine pixels in ten or more (6 and 15.996 on the 8- and 32-row builds) | 0.941 (0.941 at 8 rows, 0.941 at 32), every source line read once | at least 0.85 | `make ldc-test` (envelope_throughput) |
 | source bytes read for a frame of the target profile | 129,600 line bursts, 8,294,400 bytes, 1.00 times the source (AR bursts and SOURCE_BYTES agree) | at most 1.25 times | `make ldc-test` (target_throughput) |
-| first pixel after vsync, measured on the stream | 794 clk cycles | within 4,000 into the FIFO | `make ldc-test` (target_throughput) |
+| first pixel after vsync, measured on the stream | 795 clk cycles | within 4,000 into the FIFO | `make ldc-test` (target_throughput) |
 | 1080p 90 Hz panel timing (222.75 MHz, 2200 x 1125), two frames of the target profile | no active-video cycle found the stream empty | none | `make ldc-test` (target_panel_1080p90) |
 | first mesh read after the vsync that applies a new mesh base or spacing, from the display edge that samples vsync | 14 clk cycles | within 64 | `make ldc-test` (target_mesh_latency) |
+| one-cycle `rst_n` and `display_rst_n` pulses in traffic at slow, equal and fast display clocks, a first-cycle access on every port after each | every port rule of the specification holds, every following pixel matches the model | | `make ldc-test` (reset_pulse_*, reset_display_*) |
 | cache row sweep with fast fills | 0.935 pixel per clock | at least 0.9 | `make ldc-units` (cache unit testbench) |
 | fill-protocol models | ldc_fill 2,712,422 states, ldc_pipe 171,690 states, no error; nine counterexample variants each fail as expected | no error | `make model` |
-| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 246,602 cells, 74,573 um2 (40,361 um2 in 44 macros), worst slack -18.2 ps in the timing report (one endpoint), met with 19 ps by the layout estimate | no negative slack | `make ldc-synth` |
+| line and branch coverage of the corrector's RTL | 100.0% (957 of 957 lines) and 100.0% (522 of 522 branches), five exclusions with reasons | 90% | `make coverage` |
+| RTL cover points of the corrector's test plan | 49 of 49 reached | every one | `make coverage` |
+| formal proofs at small sizes (MAX_READ_BURSTS 8, CACHE_ROWS 8) | every fill entry allocated and freed once and the request queue in order, by k-induction; the output FIFO's order and one-bit Gray steps, unbounded by reachability; every AR inside the configured buffers and ABORT_DONE never with a read outstanding, by k-induction; the FIFO driven through the reset bridge from free power-up states and with back-to-back resets, by reachability | every proof passes | `make ldc-formal` |
+| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 241,262 cells, 73,861 um2 (40,361 um2 in 44 macros), worst slack +69.4 ps in the timing report, every parameter set between +1.2 and +173.6 ps | no negative slack | `make ldc-synth` |
+| layout, slow corner (WC) | setup WNS +180.6 ps, TNS 0, worst hold +43.0 ps | no negative slack | `make ldc-pnr` |
+| layout, fast corner (BC) | setup WNS +612.8 ps, TNS 0, worst hold +12.9 ps | no negative slack | `make ldc-pnr` |
+| layout, routing | 268,291 cells, 56.5% of a 370 x 370 um core, 44 macros, 275,257 of 275,257 nets routed, 0 router DRC violations, every port with its own minimum and maximum delay | every net routed, no DRC violation | `make ldc-pnr` |
+| equivalence of the synthesized and the routed netlist with the RTL, SRAM macros compared at their pins | both proved equal | proved | `make ldc-eq-synth`, `make ldc-eq-route` |
+| synthesized netlist, top-level test | smoke passes | passes | `make ldc-gate-smoke` |
+| synthesized netlist from X, both resets released together and each pulsed alone | every valid, ready, PREADY, PSLVERR, TUSER, TLAST and irq output known from the fourth edge of the first reset on, 10 whole frames | known | `make ldc-gate-reset` |
 | mutants of the corrector's table, 30 rows over its seven units | 24 killed, 5 proved equivalent by miters, 1 waived | every row killed or proved equivalent, at most two waived | `make mutants` |
+
+The synthesis, layout and netlist figures come from one netlist: `make
+ldc-synth-proof`, then `make ldc-pnr-only` and `make ldc-gate-check`, which
+are the steps of `make ldc-pnr` and `make ldc-gate-check`. The layout is of
+the whole default build, from the settings in syn/ldc_layout and the
+constraints in syn/ldc_constraints.sdc.
 
 Throughput of each build on the target profile at 1920x1080, beside the
 bound of the lens corrector specification's budgets that limits it
@@ -274,53 +321,56 @@ AXI_ADDR_WIDTH 32 and 64 run a 320x180 frame with buffers ending at the top
 of the address space (high_addresses). Every build lints and elaborates
 (`make ldc-lint`, `make ldc-elab`).
 
-Synthesis by unit (`make ldc-synth`):
+Synthesis by unit (`make ldc-synth`, default build):
 
 | unit | cells | area um2 | macros |
 |---|---|---|---|
-| atw_ldc_regs | 5,758 | 833 | |
-| atw_ldc_frame | 411 | 51 | |
-| atw_ldc_mesh | 42,219 | 9,204 | 2 x fakeram_256x128 |
-| atw_ldc_cache | 172,107 | 60,678 | 24 x fakeram_256x128, 10 x fakeregfile_128x64, 8 x fakeregfile_64x64 |
-| atw_ldc_fetch | 15,559 | 2,276 | |
-| atw_ldc_filter | 4,151 | 593 | |
-| atw_ldc_out | 6,332 | 929 | |
+| atw_ldc_regs | 5,982 | 877 | |
+| atw_ldc_frame | 400 | 51 | |
+| atw_ldc_mesh | 38,702 | 8,656 | 2 x fakeram_256x128 |
+| atw_ldc_cache | 169,989 | 60,466 | 24 x fakeram_256x128, 10 x fakeregfile_128x64, 8 x fakeregfile_64x64 |
+| atw_ldc_fetch | 15,639 | 2,281 | |
+| atw_ldc_filter | 4,152 | 593 | |
+| atw_ldc_out | 6,313 | 925 | |
 
 Known issues of the lens corrector:
 
-- Timing: one endpoint misses by 18.2 ps in the synthesis timing report
-  (ideal clock, fan-out wires, no buffering), the vertical product of the
-  mesh interpolation, whose fraction register synthesis shares among the six
-  fields. Splitting the horizontal product in two cleared its stage, but the
-  same split of the vertical product made the stage worse (-119 ps), so it
-  was taken back. The layout estimate meets the clock.
-- At CACHE_ROWS 32 (`make ldc-synth LDC_CACHE_ROWS=32`) the timing report's
-  worst slack is -237.8 ps, on the fan-out of the data side's commit register
-  to the bank selects of 48 cache macros, and the layout estimate meets the
-  clock by 27 ps. The summary's macro check compares with the default
-  build's table, so it reports 50 fakeram_256x128 against 26, where the
-  specification gives 48 for the cache data and 2 for the mesh ring at that
-  size. The largest flop array there is 3,840 bits.
+- Timing margins at synthesis are thin on some builds. Every parameter set
+  meets the clock in the timing report, but the filter's vertical product
+  meets by +1.2 ps at MAX_READ_BURSTS 64 and +17.0 ps at AXI_ADDR_WIDTH 64,
+  and paths near the edge move by 100 ps or more between netlists. Only the
+  default build was laid out.
 - CACHE_ROWS 8 reads 1.28 times the source frame on the target profile and
   runs at 0.873 pixel per clk. MAX_READ_BURSTS 8 runs at 0.655 pixel per clk.
   Both are below the default build's targets, MAX_READ_BURSTS 8 by its own
   bound.
-- A reset asserted alone must last at least four cycles of the other clock,
-  as the specification says. A one-cycle `rst_n` pulse in a probe left a
-  stale pixel on the stream, so that case is not in the test list.
 - The throughput bounds that lens_throughput prints take the
   specification's estimate of 170 cycles for which a fill entry is held, so
   the 0.655 of MAX_READ_BURSTS 8 is compared with an estimate, not checked
   against a bound.
-- The corrector has no coverage run, formal proof or layout yet.
-- Pixels whose channels split and evict each other's lines (R eight rows
-  above G and B eight below, 16 rows apart, so in one directory slot at 16
-  cached rows) run at about 28 clk cycles per pixel (split_offsets).
+- Beyond the cache window's envelope (R and B more than CACHE_ROWS - 2
+  texels apart), pixels split and evict each other's lines: with R and B 16
+  rows apart at 16 cached rows they run at about 29 clk cycles a pixel
+  (split_offsets). The budgets of the specification state the envelope.
+- The specification gives no exact edges for a reset asserted while the
+  reset handshake of an earlier one is under way. reset_both and the
+  overlapping cases check only the rules that hold there (both ends of
+  every crossing in reset together, no port taking a transfer in reset).
+- The fill proof assumes the data side's rule that it commits each fill
+  once, only after its fill done. That rule is checked in simulation by the
+  cache checkers, not proved, and the tag stage's rank order is an
+  assumption of the queue proof.
+- `make coverage` runs the corrector's list without the six whole-frame
+  figure tests. Merged without their data, the figures of a run of the
+  whole list were the same.
 - Mutant l28 (the reset value of the display side's discard flag) is waived,
-  not proved: its equivalence rests on no pixel of a frame cut by a reset
-  reaching the output FIFO, a property of the whole block that no miter
-  states. Five other equivalent rows are proved, two of them under an
-  assumption on a neighbouring unit and one under the AXI rule for RID.
+  not proved. The reset crossing now makes its premise hold for a reset of
+  any length (both ends of the output FIFO start empty together), but that
+  is a property of the whole block that no miter states. Five other
+  equivalent rows are proved, two of them under an assumption on a
+  neighbouring unit and one under the AXI rule for RID.
+- The router's own check is the only DRC run on the layout. The platform's
+  KLayout rule deck has not been run on the merged GDS.
 
 ## Layout of the repository
 
