@@ -10,8 +10,9 @@ for 425 MHz on ASAP7.
 
 This is release 1.0 of the block: `make check` and `make pnr` pass on the
 default build, with the figures below. The repository also holds the first
-companion block, the lens corrector (`atw_ldc_top`), at its release 1.0 and
-described in its own section below. It builds, tests and lays out from its
+companion block, the lens corrector (`atw_ldc_top`), described in its own
+section below. Its sign-off checks pass but one, the reset from X of its
+netlist, so it is not yet released. It builds, tests and lays out from its
 own file lists, without the engine.
 
 ```
@@ -216,8 +217,7 @@ Throughput of the other builds, reported beside the bound that limits them
 
 ## Lens corrector
 
-This is release 1.0 of the lens corrector. The lens corrector sits in the
-scanout path of one panel. It reads one eye's
+The lens corrector sits in the scanout path of one panel. It reads one eye's
 pitch-linear RGBA8 frame, resamples R, G and B each through its own source
 coordinate from a distortion mesh, so that the lens's geometric distortion
 and lateral chromatic aberration cancel, and sends the panel's pixels in
@@ -285,13 +285,13 @@ are checked by the tests named, which fail below their figures:
 | line and branch coverage of the corrector's RTL | 100.0% (957 of 957 lines) and 100.0% (522 of 522 branches), five exclusions with reasons | 90% | `make coverage` |
 | RTL cover points of the corrector's test plan | 49 of 49 reached | every one | `make coverage` |
 | formal proofs at small sizes (MAX_READ_BURSTS 8, CACHE_ROWS 8) | every fill entry allocated and freed once and the request queue in order, by k-induction; the output FIFO's order and one-bit Gray steps, unbounded by reachability; every AR inside the configured buffers and ABORT_DONE never with a read outstanding, by k-induction; the FIFO driven through the reset bridge from free power-up states and with back-to-back resets, by reachability | every proof passes | `make ldc-formal` |
-| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 241,262 cells, 73,861 um2 (40,361 um2 in 44 macros), worst slack +69.4 ps in the timing report, every parameter set between +1.2 and +173.6 ps | no negative slack | `make ldc-synth` |
-| layout, slow corner (WC) | setup WNS +180.6 ps, TNS 0, worst hold +43.0 ps | no negative slack | `make ldc-pnr` |
-| layout, fast corner (BC) | setup WNS +612.8 ps, TNS 0, worst hold +12.9 ps | no negative slack | `make ldc-pnr` |
-| layout, routing | 268,291 cells, 56.5% of a 370 x 370 um core, 44 macros, 275,257 of 275,257 nets routed, 0 router DRC violations, every port with its own minimum and maximum delay | every net routed, no DRC violation | `make ldc-pnr` |
+| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 241,617 cells, 73,922 um2 (40,361 um2 in 44 macros), worst slack +104.7 ps in the timing report; every parameter set between +1.2 and +173.6 ps on the RTL before the last reset bridge change | no negative slack | `make ldc-synth` |
+| layout, slow corner (WC) | setup WNS +138.1 ps, TNS 0, worst hold +43.4 ps | no negative slack | `make ldc-pnr` |
+| layout, fast corner (BC) | setup WNS +557.8 ps, TNS 0, worst hold +13.7 ps | no negative slack | `make ldc-pnr` |
+| layout, routing | 270,629 cells, 56.7% of a 370 x 370 um core, 44 macros, 277,595 of 277,595 nets routed, 0 router DRC violations, every port with its own minimum and maximum delay | every net routed, no DRC violation | `make ldc-pnr` |
 | equivalence of the synthesized and the routed netlist with the RTL, SRAM macros compared at their pins | both proved equal | proved | `make ldc-eq-synth`, `make ldc-eq-route` |
 | synthesized netlist, top-level test | smoke passes | passes | `make ldc-gate-smoke` |
-| synthesized netlist from X, both resets released together and each pulsed alone | every valid, ready, PREADY, PSLVERR, TUSER, TLAST and irq output known from the fourth edge of the first reset on, 10 whole frames | known | `make ldc-gate-reset` |
+| synthesized netlist from X, both resets released together and each pulsed alone | fails: TVALID, TUSER and TLAST stay X after both resets are released (the reset bridge's handshake registers, see known issues); it passed on the RTL before the last bridge change | known | `make ldc-gate-reset` |
 | mutants of the corrector's table, 30 rows over its seven units | 24 killed, 5 proved equivalent by miters, 1 waived | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The synthesis, layout and netlist figures come from one netlist: `make
@@ -335,6 +335,17 @@ Synthesis by unit (`make ldc-synth`, default build):
 
 Known issues of the lens corrector:
 
+- The synthesized netlist, started from X, leaves the video stream's
+  TVALID, TUSER and TLAST at X after both resets are released
+  (`make ldc-gate-reset`). The last change of the reset bridge, which
+  stops a stale acknowledge from being taken for the answer to a new
+  request (the formal bridge proofs found it), keeps its request and
+  return registers through reset by their own value and resets the
+  acknowledge synchronizers from them, so an X start never resolves in a
+  four-state simulation. Every value of them works, as the proofs from free
+  power-up states show, but the registers need a reset to a constant that
+  keeps that protection. The check passed on the bridge before that change.
+  This blocks the corrector's release.
 - Timing margins at synthesis are thin on some builds. Every parameter set
   meets the clock in the timing report, but the filter's vertical product
   meets by +1.2 ps at MAX_READ_BURSTS 64 and +17.0 ps at AXI_ADDR_WIDTH 64,
