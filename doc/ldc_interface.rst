@@ -129,9 +129,9 @@ shadow set.
 Control and status
 ~~~~~~~~~~~~~~~~~~
 
-======  ====================  ======  ==========  =====================================
+======  ====================  ======  ==========  ================================================
 offset  name                  access  reset       fields
-======  ====================  ======  ==========  =====================================
+======  ====================  ======  ==========  ================================================
 0x000   ID                    RO      0x4C444301  block identifier and version
 0x004   CTRL                  RW      0           0 ENABLE, 1 ABORT, 2 SOFT_RESET
 0x008   STATUS                RO      0           1:0 STATE, 2 ABORT_DONE, 3 SET_DUE,
@@ -154,10 +154,10 @@ offset  name                  access  reset       fields
 0x084   FRAMES_LATE           RO      0           counter (cut frames)
 0x088   READ_ERRORS           RO      0           counter (line bursts with an error)
 0x08C   MESH_ERRORS           RO      0           counter (mesh bursts with an error)
-0x090   SOURCE_BYTES          RO      0           counter (64 per line burst issued)
-0x094   MESH_BYTES            RO      0           counter (64 per mesh burst issued)
+0x090   SOURCE_BYTES          RO      0           counter (64 per line burst, at its AR handshake)
+0x094   MESH_BYTES            RO      0           counter (64 per mesh burst, at its AR handshake)
 0x0A0   COUNTER_CLEAR         WO      0           write 1 to bit k clears counter k
-======  ====================  ======  ==========  =====================================
+======  ====================  ======  ==========  ================================================
 
 - ``CTRL.ENABLE`` lets frames start. ``CTRL.ABORT`` and ``CTRL.SOFT_RESET``
   are written 1 to start the sequence and read 1 while it runs. Writing 0 to
@@ -173,7 +173,8 @@ offset  name                  access  reset       fields
   failing validation rule of a rejected set, and 0 otherwise.
 - ``LAST_FRAME`` describes the newest frame that ended, normally or by a
   cut. LATE marks a cut frame. READ_ERROR and MESH_ERROR mark a frame during
-  which a line or mesh burst returned an error.
+  which a line or mesh burst returned an error. A frame ended by an abort or
+  soft reset is neither described nor counted.
 - Counters are 32 bits, saturate at all ones, and are cleared by
   ``COUNTER_CLEAR`` (bit ``k`` for the counter at ``0x080 + 4 k``). An event
   in the cycle of its clear leaves the counter at that event's increment.

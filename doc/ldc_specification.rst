@@ -617,7 +617,8 @@ G (about 7 texels at the corners).
    8 LSB per texel, with the edge rule of the accuracy section.
 #. At least 0.85 pixels per clock written into the output FIFO over a whole
    frame of the target profile, with 160-cycle read latency and the stream
-   always ready, measured with ``display_clk`` at 425 MHz.
+   always ready. ``display_clk`` runs at 425 MHz for this measurement only,
+   above its 250 MHz rating, so that the stream does not set the pace.
 #. At 1080p 90 Hz timing (222.75 MHz, 2200 x 1125 total, one pixel taken per
    display clock in active video) with 160-cycle reads, two frames of the
    target profile with no active-video cycle that finds the stream empty.
@@ -657,11 +658,12 @@ every sub-texel phase when ``V_max - V_min`` is at most ``CACHE_ROWS - 2``
 texels. For a lens G lies between R and B, and this is the vertical distance
 from R to B.
 
-Inside this envelope no pixel splits for a slot collision. On a mesh that
-does not fold back on itself, a line is evicted only after the last pixel
-that needs it, so every source line is fetched once per frame and the fill
-commits bound the throughput at ``1 / (1 + f)`` pixel per clock, ``f`` being
-the fills per pixel. At a scale of one, ``f`` is 1/16 and the bound is 0.94.
+Inside this envelope no pixel splits for a slot collision, and a line is
+fetched again only where a bowed source row moves a column's window down and
+back within one output line. The row that moved in then evicts a row that a
+later pixel of the same line needs. The fill commits bound the throughput at
+``1 / (1 + f)`` pixel per clock, ``f`` being the fills per pixel. At a scale
+of one with every line fetched once, ``f`` is 1/16 and the bound is 0.94.
 The 0.85 pixel per clock of the targets must hold up to the edge of the
 envelope.
 
@@ -675,8 +677,9 @@ CACHE_ROWS  largest vertical distance, R to B    required  measured at that dist
 ==========  ===================================  ========  =============================
 
 The measured figures are pixels into the output FIFO per clk over a
-1920x1080 frame at that distance, every source line read once (``make
-ldc-test``, envelope_throughput on each build).
+1920x1080 frame at that distance, on a mesh whose source rows are straight,
+so every source line is read once (``make ldc-test``, envelope_throughput on
+each build).
 
 Beyond the envelope some pixels split, and their entries evict lines that
 the next pixels read again. The throughput then falls far below the target,
