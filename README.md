@@ -273,7 +273,7 @@ are checked by the tests named, which fail below their figures:
 | top-level tests, every pixel against the C++ model (115 entries on 10 builds) | 115 passed | all pass | `make ldc-test` |
 | identity mesh, 1920x1080 random source | every pixel equals its source texel | exact | `make ldc-test` (identity_1080) |
 | accuracy against SciPy's map_coordinates, order 1, mode 'constant', target lens profile on a ramp source | at most 1 LSB over 2,073,498 pixels, 102 left out within 1/256 texel of an edge | at most 2 LSB | `make ldc-test` (lens_profile) |
-| pixels into the output FIFO per clk, target profile at 1920x1080, 160-cycle reads, `display_clk` at 425 MHz, measured on the stream | 0.941 (2,073,600 pixels in 2,204,202 cycles) | at least 0.85 | `make ldc-test` (target_throughput) |
+| pixels into the output FIFO per clk, target profile at 1920x1080, 160-cycle reads, measured on the stream with `display_clk` at 425 MHz, for this measurement only and above its 250 MHz rating, so that the stream does not set the pace | 0.941 (2,073,600 pixels in 2,204,202 cycles) | at least 0.85 | `make ldc-test` (target_throughput) |
 | the same at the edge of the cache window, R and B 14 texels apart on nine pixels in ten or more (6 and 15.996 on the 8- and 32-row builds) | 0.941 (0.941 at 8 rows, 0.941 at 32), every source line read once | at least 0.85 | `make ldc-test` (envelope_throughput) |
 | source bytes read for a frame of the target profile | 129,600 line bursts, 8,294,400 bytes, 1.00 times the source (AR bursts and SOURCE_BYTES agree) | at most 1.25 times | `make ldc-test` (target_throughput) |
 | first pixel after vsync, measured on the stream | 795 clk cycles | within 4,000 into the FIFO | `make ldc-test` (target_throughput) |
