@@ -161,21 +161,33 @@ offset  name                  access  reset       fields
 - ``CTRL.ENABLE`` lets frames arm. ``CTRL.ABORT`` and ``CTRL.SOFT_RESET`` are
   written 1 to start the sequence and read 1 while it runs. Writing 0 to them
   has no effect. When ABORT and SOFT_RESET are written 1 together, the soft
-  reset is performed. Abort clears ENABLE when it completes.
+  reset is performed. SOFT_RESET written 1 while an abort runs turns it into
+  a soft reset, which raises SOFT_RESET_DONE and not ABORT_DONE. ABORT
+  written 1 while a sequence runs is ignored, and so is either bit in a write
+  that completes in the cycle a sequence ends. Abort clears ENABLE when it
+  completes.
 - ``STATUS.STATE``: 0 idle, 1 running (a band in flight or a frame armed),
   2 aborting, 3 soft reset. ``ABORT_DONE`` is set when an abort completes and
   cleared when ENABLE is written 1.
 - ``COMMIT_STATUS.RESULT``: 0 none, 1 pending, 2 applied, 3 rejected. It
   describes the newest commit: pending while that set is pending or due, and
-  applied once it is active. RULE is the number of the first failing
-  validation rule and RULE_EYE its eye (0 left, 1 right) for a rejected set.
+  applied once it is active. After a soft reset RESULT reads 0 until the
+  next commit, even when a set committed before it becomes active. RULE is
+  the number of the first failing validation rule and RULE_EYE its eye
+  (0 left, 1 right) for a rejected set. RULE_EYE is 0 for rules 1 to 3.
 - Counters are 32 bits, saturate at all ones, and are cleared by
   ``COUNTER_CLEAR`` (bit ``k`` for the counter at ``0x080 + 4 k``). An event
-  in the cycle of its clear leaves the counter at 1.
+  in the cycle of its clear leaves the counter at that event's increment.
 - The error logs keep the first failure after reset or after their clear.
   The logged address is the address of the failing burst (ARADDR or AWADDR).
-  ``ERROR_LOG_CLEAR`` returns the address and INFO words to 0.
-- BANDS_DROPPED counts bands, so an overrun that drops three bands adds 3.
+  A read burst fails when its last beat arrives, so with interleaved data the
+  first failure is the first failing burst to end. ``ERROR_LOG_CLEAR``
+  returns the address and INFO words to 0.
+- BANDS_STALE counts a band when it is latched stale, as the STALE interrupt
+  does.
+- BANDS_DROPPED counts bands. An overrun adds the active set's TB less the
+  bands of the ending frame that had started, which includes a frame that
+  was armed while a set was due.
 - RULE and RULE_EYE read 0 unless RESULT is rejected. LAST_TIMESTAMP reads 0
   after a band that latched the identity pose because no pose had arrived.
 
@@ -210,7 +222,7 @@ offset  name          access  reset  fields
 ======  ============  ======  =====  ===========================================
 0x100   OUT_SIZE      RW      0      11:0 WIDTH, 27:16 HEIGHT (output pixels)
 0x104   TIMING        RW      0      11:0 ACTIVE_START, 21:16 BAND_LEAD
-0x108   STALE_LIMIT   RW      0      age limit of the pose in cycles
+0x108   STALE_LIMIT   RW      0      31:0 age limit of the pose in cycles
 ======  ============  ======  =====  ===========================================
 
 Eye configuration
@@ -228,19 +240,20 @@ offset  name            access  reset  fields
 +0x48   SRC_BASE_LO     RW      0      eye buffer base, bits 31:0
 +0x4C   SRC_BASE_HI     RW      0      bits 63:32
 +0x50   SRC_SIZE        RW      0      11:0 WIDTH, 27:16 HEIGHT (texels)
-+0x54   SRC_PITCH       RW      0      bytes between block rows
++0x54   SRC_PITCH       RW      0      31:0 bytes between block rows
 +0x58   PLANE_BASE_LO   RW      0      plane-record array base, bits 31:0
 +0x5C   PLANE_BASE_HI   RW      0      bits 63:32
 +0x60   OUT_BASE_LO     RW      0      output image base, bits 31:0
 +0x64   OUT_BASE_HI     RW      0      bits 63:32
-+0x68   OUT_PITCH       RW      0      bytes between output rows
++0x68   OUT_PITCH       RW      0      31:0 bytes between output rows
 ======  ==============  ======  =====  =========================================
 
 Validation rules
 ~~~~~~~~~~~~~~~~
 
 A commit checks the rules in this order and reports the first that fails.
-Rules 4 to 9 are checked for the left eye, then for the right eye.
+Rules 4 to 9 are checked in order for the left eye, then in order for the
+right eye.
 
 ====  ======================================================================
 rule  condition for a valid set
@@ -359,7 +372,7 @@ Meeting requests
 - A pose packet whose last beat is accepted in a band's latch cycle belongs
   to the next band.
 - An interrupt or counter event in the cycle of its clear leaves the bit set
-  or the counter at 1.
+  or the counter at the event's increment.
 - ENABLE written 0 in a band's latch cycle does not stop that band.
 - An abort or soft reset written while a band is in flight lets the band's
   issued AXI transactions complete, and that band never reports done.
