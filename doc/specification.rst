@@ -278,8 +278,9 @@ beats up to and including the next beat with ``TLAST``, then expects a first
 beat again. A drop found on a beat that carries ``TLAST`` ends there, so the
 next beat is a first beat.
 
-The newest-pose register updates only when a packet completes. An age counter
-counts cycles since that update and saturates. At the latch cycle the band is
+The newest-pose register updates only when a packet completes. The age is 0
+in the cycle after the edge that accepts the packet's last beat and grows by
+one a cycle, saturating at all ones. At the latch cycle the band is
 flagged stale when no packet has completed since reset, or when the age is
 greater than ``STALE_LIMIT``. Without any pose the band uses the identity pose
 (quaternion (32767, 0, 0, 0), zero translation). The timestamp of the latched
