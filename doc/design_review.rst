@@ -288,9 +288,11 @@ as the first plan, and that review's findings follow in the next table.
        for this.
      - medium
      - The budgets state the cache window's envelope, an R-to-B distance of
-       at most CACHE_ROWS - 2 texels, inside which every source line is
-       read once and the fill commits bound the throughput. Beyond it the
-       figure is a known issue.
+       at most CACHE_ROWS - 2 texels, inside which no pixel splits for a
+       slot collision and the fill commits bound the throughput. A line is
+       fetched again there only where a bowed source row moves a column's
+       window down and back within one output line. Beyond it the figure
+       is a known issue.
      - envelope_throughput on the 8-, 16- and 32-row builds, split_offsets
    * - LR9
      - The output FIFO driven through the reset bridge from free power-up
