@@ -61,6 +61,7 @@ module atw_ldc_frame (
   reg soft_seen_reg;
   reg soft_seen_next;
   reg applied_reg;  // a set was applied since rst_n
+  reg start_hold_reg;  // display side reset since the last vsync pulse
   reg [1:0] drain_age_reg;
   reg [1:0] drain_age_next;
   reg flush_reg;
@@ -103,14 +104,17 @@ module atw_ldc_frame (
   wire abort_pending = abort_seen_reg || abort_request;
   wire vsync_pending = vsync_seen_reg || vsync_pulse;
   wire drain_done = (drain_age_reg == DRAIN_SETTLE) && all_idle;
-  wire start_allowed = ctrl_enable && (applied_reg || set_apply_reg) && !display_reset_active;
+  wire start_held = display_reset_active || start_hold_reg;
+  wire start_allowed = ctrl_enable && (applied_reg || set_apply_reg) && !start_held;
   wire scan_taken = scan_valid_reg && scan_ready;
 
   // SEQUENCER
   // A frame is launched from the registered vsync, one cycle after the pulse,
   // because the registers move the pending set to due at the pulse itself.
   // A second vsync while the launch is under way is absorbed by it, rather
-  // than cutting the new frame in its first cycle.
+  // than cutting the new frame in its first cycle. A vsync kept pending across
+  // a display reset applies its set but starts nothing. The hold lasts until the
+  // next vsync pulse, since a drain can end after display_reset_active has fallen.
   always @(*) begin
     seq_next           = seq_reg;
     vsync_seen_next    = vsync_pending;
@@ -212,6 +216,7 @@ module atw_ldc_frame (
       abort_seen_reg    <= 1'b0;
       soft_seen_reg     <= 1'b0;
       applied_reg       <= 1'b0;
+      start_hold_reg    <= 1'b0;
       drain_age_reg     <= 2'd0;
       flush_reg         <= 1'b0;
       soft_reset_n_reg  <= 1'b1;
@@ -228,6 +233,7 @@ module atw_ldc_frame (
       abort_seen_reg    <= abort_seen_next;
       soft_seen_reg     <= soft_seen_next;
       applied_reg       <= applied_reg || set_apply_reg;
+      start_hold_reg    <= display_reset_active || (start_hold_reg && !vsync_pulse);
       drain_age_reg     <= drain_age_next;
       flush_reg         <= flush_next;
       soft_reset_n_reg  <= soft_reset_n_next;

@@ -207,6 +207,24 @@ module atw_ldc_frame_chk (
   assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> start_allowed_reg)
   else $error("atw_ldc_frame: frame started while disabled or in display reset");
 
+  // After a display reset only a vsync pulse that comes later may start a frame, even if an
+  // earlier vsync is still waiting for a drain.
+  logic display_reset_since_vsync;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      display_reset_since_vsync <= 1'b0;
+    end else if (display_reset_active) begin
+      display_reset_since_vsync <= 1'b1;
+    end else if (vsync_pulse) begin
+      display_reset_since_vsync <= 1'b0;
+    end
+  end
+
+  a_start_after_display_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !display_reset_since_vsync)
+  else $error("atw_ldc_frame: frame started after a display reset with no vsync since");
+
   a_dir_clear_with_start :
   assert property (@(posedge clk) disable iff (!rst_n) dir_clear == frame_start)
   else $error("atw_ldc_frame: dir_clear apart from frame_start");
