@@ -224,10 +224,11 @@ Frame sequencing
 
 A frame starts three cycles after the synchronized vsync, once any due set
 has become active, when ``CTRL.ENABLE`` is set, a set has been applied since
-``rst_n`` and the clk end of the crossings is out of reset. The display end
-may still be in reset (after ``display_rst_n``, up to G of its handshake).
-The frame then fills the output FIFO, and its pixels leave once the display
-end is out of reset. The sequencer clears the cache directory (the source
+``rst_n`` and the clk end of the crossings is out of reset and has not been
+reset since that vsync. The display end may still be in reset (after
+``display_rst_n``, up to G of its handshake). The frame then fills the
+output FIFO, and its pixels leave once the display end is out of reset. The
+sequencer clears the cache directory (the source
 buffer may change between frames) and signals the start to the mesh unit,
 which fetches mesh rows 0 and 1, and then scans the output pixels in raster
 order. Each scanned pixel carries start of frame
