@@ -104,13 +104,15 @@ module atw_wr_retire_twins_chk (
   wire head_done = (band_count != 0) && band_issued[band_head] && (band_bursts[band_head] == 0);
 
   // Bands still in the slot table: live, except the one being reported as retired
+  logic [           2:0] band_offset     [BAND_TABLE];  // distance from the head, modulo 8
   logic [BAND_TABLE-1:0] band_held;
   logic                  free_slots_idle;
 
   always_comb begin
     for (int index = 0; index < BAND_TABLE; index++) begin
-      band_held[index] = (4'(3'(index) - band_head) < band_count)
-          && !(m_retire_valid && 3'(index) == band_head);
+      band_offset[index] = 3'(index) - band_head;
+      band_held[index] = (4'(band_offset[index]) < band_count)
+          && !(m_retire_valid && band_offset[index] == 3'd0);
     end
     free_slots_idle = 1'b1;
     for (int slot = 0; slot < 4; slot++) begin
