@@ -81,6 +81,15 @@ module atw_ldc_regs_chk #(
   end
 
   // RESET
+  // A reset may last one cycle, and the sampled values of that edge are still those from before
+  // it. A property that looks back one cycle is therefore checked only when the edge before was
+  // out of reset.
+  logic previous_valid;
+
+  always_ff @(posedge clk) begin
+    previous_valid <= rst_n;
+  end
+
   a_pready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
   else $error("atw_ldc_regs: PREADY high in reset");
@@ -258,7 +267,7 @@ module atw_ldc_regs_chk #(
   else $error("atw_ldc_regs: abort and soft reset both running");
 
   a_abort_ends_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) previous_valid && $fell(
       abort_running
   ) |-> $past(
       ev_abort_done
@@ -266,7 +275,11 @@ module atw_ldc_regs_chk #(
   else $error("atw_ldc_regs: CTRL.ABORT cleared without ev_abort_done");
 
   a_soft_reset_ends_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(soft_running) |-> $past(ev_soft_reset))
+  assert property (@(posedge clk) disable iff (!rst_n) previous_valid && $fell(
+      soft_running
+  ) |-> $past(
+      ev_soft_reset
+  ))
   else $error("atw_ldc_regs: CTRL.SOFT_RESET cleared without ev_soft_reset");
 
   a_sequence_end_clears_enable :
@@ -280,13 +293,11 @@ module atw_ldc_regs_chk #(
   logic [WORD_W-1:0] counters_previous[COUNTERS];
   logic [COUNTERS-1:0] counter_clear_previous;
   logic [COUNTERS-1:0] counter_event_previous;
-  logic previous_valid;
 
   always_ff @(posedge clk) begin
     counters_previous <= counters;
     counter_clear_previous <= counter_clear;
     counter_event_previous <= counter_event;
-    previous_valid <= rst_n;
   end
 
   genvar index;
