@@ -42,10 +42,16 @@ module atw_ldc_top_video_chk (
 
   // VIDEO FRAMES
   // The frame size is taken at the first pixel, when the active set is long settled. A TUSER
-  // before the frame is complete is legal only after a vsync, which is what cuts a frame.
+  // before the frame is complete is legal only while a vsync is open, one that no TUSER beat has
+  // matched yet. A vsync can come before the TUSER of the frame it cuts, so the open vsyncs are
+  // counted, and each TUSER beat matches one.
+  localparam int VSYNC_COUNT_W = 8;
+
   logic                        beat;
   logic                        in_frame_reg;
-  logic                        vsync_seen_reg;
+  logic [   VSYNC_COUNT_W-1:0] vsyncs_open_reg;
+  logic [   VSYNC_COUNT_W-1:0] vsyncs_open_next;
+  logic                        vsync_matched;
   logic [`ATW_LDC_COORD_W-1:0] x_reg;
   logic [`ATW_LDC_COORD_W-1:0] y_reg;
   logic [`ATW_LDC_COORD_W-1:0] width_reg;
@@ -63,17 +69,38 @@ module atw_ldc_top_video_chk (
   assign height   = m_axis_video_tuser ? cfg_out_height : height_reg;
   assign line_end = x == width - 1'b1;
 
+  // OPEN VSYNCS
+  // The count saturates, because vsyncs that start no frame (ENABLE low) stay open. While the
+  // FIFO's read end is in reset the earlier vsyncs are lost, and only a beat already presented
+  // can follow, so the count is held at one.
+  assign vsync_matched = beat && m_axis_video_tuser && vsyncs_open_reg != '0;
+
+  always_comb begin
+    vsyncs_open_next = vsyncs_open_reg - VSYNC_COUNT_W'(vsync_matched);
+    if (display_vsync && vsyncs_open_next != '1) begin
+      vsyncs_open_next = vsyncs_open_next + 1'b1;
+    end
+  end
+
   always_ff @(posedge display_clk) begin
     if (!display_rst_n) begin
-      in_frame_reg   <= 1'b0;
-      vsync_seen_reg <= 1'b0;
-      x_reg          <= '0;
-      y_reg          <= '0;
-      width_reg      <= '0;
-      height_reg     <= '0;
+      vsyncs_open_reg <= '0;
+    end else if (!display_pair_rst_n) begin
+      vsyncs_open_reg <= VSYNC_COUNT_W'(1);
     end else begin
-      if (beat && m_axis_video_tuser) vsync_seen_reg <= display_vsync || !display_pair_rst_n;
-      else if (display_vsync || !display_pair_rst_n) vsync_seen_reg <= 1'b1;
+      vsyncs_open_reg <= vsyncs_open_next;
+    end
+  end
+
+  // POSITION
+  always_ff @(posedge display_clk) begin
+    if (!display_rst_n) begin
+      in_frame_reg <= 1'b0;
+      x_reg        <= '0;
+      y_reg        <= '0;
+      width_reg    <= '0;
+      height_reg   <= '0;
+    end else begin
       if (beat) begin
         width_reg  <= width;
         height_reg <= height;
@@ -97,7 +124,7 @@ module atw_ldc_top_video_chk (
 
   a_tuser_cuts_only_after_vsync :
   assert property (@(posedge display_clk) disable iff (!display_rst_n) beat
-      && m_axis_video_tuser && in_frame_reg |-> vsync_seen_reg)
+      && m_axis_video_tuser && in_frame_reg |-> vsyncs_open_reg != '0)
   else
     $error(
         "atw_ldc_top: TUSER at pixel %0d of line %0d with no vsync to cut the frame", x_reg, y_reg
