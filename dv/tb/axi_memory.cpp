@@ -263,7 +263,10 @@ void AxiMemory::sample(uint64_t cycle, const AxiMasterPins& m) {
       }
       burst.beat++;
       if (is_last) {
-        responses_.push_back({burst.id, burst.resp, cycle + config_.write_latency});
+        unsigned jitter = config_.write_latency_jitter
+                              ? unsigned(rng_() % (config_.write_latency_jitter + 1))
+                              : 0;
+        responses_.push_back({burst.id, burst.resp, cycle + config_.write_latency + jitter});
         writes_.pop_front();
       }
     }

@@ -65,6 +65,7 @@ struct AxiMemoryConfig {
   unsigned read_latency = 160;     // AR handshake to first R beat
   unsigned read_latency_jitter = 0;  // extra random latency per burst, up to this
   unsigned write_latency = 1;      // last W beat to B
+  unsigned write_latency_jitter = 0;  // extra random latency per burst, up to this
   double arready_gap = 0.0;        // chance per cycle that the channel stalls
   double rvalid_gap = 0.0;
   double awready_gap = 0.0;
