@@ -86,8 +86,9 @@ Every band done is checked as it arrives:
   ``render_band`` with that pose, the memory contents and the injected error
   responses. Pixels of a write burst that was answered with an error are
   skipped, because the memory keeps its old data.
-- Every in-frame pixel of the band was written exactly once since the band
-  before it retired.
+- Every in-frame pixel of the band was written exactly once by the band's own
+  write bursts. W beats are matched to their bursts in AW order, because a
+  band can write while the same band of the frame before still awaits B.
 - The status bits match the scenario: stale from the age of the latched pose
   against ``STALE_LIMIT`` (left out only when the limit falls inside the latch
   window), late from the engine's line and vsync count in the done cycle (see

@@ -131,10 +131,21 @@ void target_backpressure(AxiMemory& memory) {
 Scene::Scene(Harness& harness, const SceneSettings& settings)
     : harness_(harness), settings_(settings) {
   build();
-  harness_.memory.add_burst_observer([this](const AxiBurstRecord& burst) { observe_burst(burst); });
-  harness_.memory.add_write_observer([this](const AxiWriteBeat& beat) { observe_write(beat); });
+
+  // Dones, poses and bursts from before the scene belong to an earlier one
+  first_done_ = harness_.bands().size();
+  poses_before_ = harness_.pose.sent().size();
+  stats_before_ = harness_.memory.stats();
+
+  harness_.memory.add_burst_observer([this](const AxiBurstRecord& burst) {
+    if (!closed_) observe_burst(burst);
+  });
+  harness_.memory.add_write_observer([this](const AxiWriteBeat& beat) {
+    if (!closed_) observe_write(beat);
+  });
   harness_.add_monitor([this] {
-    while (checked_ < harness_.bands().size()) check_band(harness_.bands()[checked_]);
+    while (!closed_ && first_done_ + checked_ < harness_.bands().size())
+      check_band(harness_.bands()[first_done_ + checked_]);
   });
 }
 
@@ -210,9 +221,6 @@ void Scene::build() {
   if (valid.rule != 0)
     harness_.fail("scene configuration fails validation rule " + std::to_string(valid.rule) +
                   " for eye " + std::to_string(valid.eye));
-
-  for (unsigned e = 0; e < 2; ++e)
-    write_count_[e].assign(size_t(s.out_width) * s.out_height, 0);
 }
 
 void Scene::set_plane(unsigned eye, unsigned band, unsigned tile_x,
@@ -360,6 +368,8 @@ void Scene::observe_burst(const AxiBurstRecord& burst) {
                     std::to_string(aw_tile_) + " row " + std::to_string(expected.row) + ")");
     if (burst.id != 0) harness_.fail("AWID " + std::to_string(burst.id) + ", expected 0");
 
+    // W data follows AW order, so each beat is counted for the band of its burst
+    write_data_.push_back({band_write_error_.size(), expected.beats});
     if (burst.resp != AXI_OKAY) aw_band_error_ = true;
     next_expected_burst();
     return;
@@ -444,14 +454,25 @@ bool Scene::locate_output(uint64_t address, unsigned& eye, unsigned& x, unsigned
 void Scene::observe_write(const AxiWriteBeat& beat) {
   const uint32_t all = kAxiDataBytes >= 32 ? 0xffffffffu : (1u << kAxiDataBytes) - 1;
   if (beat.strb != all) harness_.fail("WSTRB " + hex32(beat.strb) + " not all ones");
+  if (write_data_.empty()) harness_.fail("W beat without an AW");
+  WriteData& burst = write_data_.front();
+  const unsigned band = unsigned(burst.index % bands());
+  auto& counts = write_count_[burst.index];
+  for (unsigned e = 0; e < 2; ++e)
+    if (counts[e].empty()) counts[e].assign(size_t(32) * config_.out_width, 0);
+
   for (unsigned lane = 0; lane < kAxiDataBytes; lane += 4) {
     unsigned eye, x, y;
     uint64_t address = beat.lane_base + lane;
     if (!locate_output(address, eye, x, y))
       harness_.fail("write at " + hex64(address) + " outside both output frames");
-    uint8_t& count = write_count_[eye][size_t(y) * config_.out_width + x];
+    if (y / 32 != band)
+      harness_.fail("write at " + hex64(address) + " (row " + std::to_string(y) +
+                    ") in a burst of band " + std::to_string(band));
+    uint8_t& count = counts[eye][size_t(y % 32) * config_.out_width + x];
     if (count < 255) ++count;
   }
+  if (--burst.beats == 0) write_data_.pop_front();
 }
 
 // BAND CHECK
@@ -521,19 +542,21 @@ void Scene::check_band(const BandDone& done) {
     harness_.fail(text);
   }
 
-  // Pixels: every in-frame pixel written once, with the model's value
+  // Pixels: every in-frame pixel written once by the band's own bursts, with the model's value
   unsigned mismatches = 0;
   std::string first;
   const unsigned rows = std::min(32u, config_.out_height - 32 * band);
+  std::array<std::vector<uint8_t>, 2> counts = std::move(write_count_[index]);
+  write_count_.erase(index);
   for (unsigned e = 0; e < 2; ++e) {
     const atw::EyeConfig& eye = config_.eye[e];
     for (const atw::PixelWrite& pixel : model.eye[e].pixels) {
-      uint8_t& count = write_count_[e][size_t(pixel.y) * config_.out_width + pixel.x];
+      unsigned count =
+          counts[e].empty() ? 0 : counts[e][size_t(pixel.y % 32) * config_.out_width + pixel.x];
       if (count != 1)
         harness_.fail(name + ": eye " + std::to_string(e) + " pixel (" + std::to_string(pixel.x) +
                       ", " + std::to_string(pixel.y) + ") written " + std::to_string(count) +
                       " times");
-      count = 0;
 
       // A failed write burst leaves memory as it was, so its pixels cannot be read back
       unsigned tile_x = pixel.x / 32;
@@ -580,7 +603,7 @@ void Scene::finish(unsigned quiet_cycles) {
   // No further frame may arm while the engine is watched for stray bands
   harness_.apb.write(ATW_REG_CTRL, 0);
   harness_.step(quiet_cycles);
-  harness_.check(harness_.bands().size() == done_.size(),
+  harness_.check(harness_.bands().size() - first_done_ == done_.size(),
                  "band_done after the last expected band");
   harness_.check(harness_.memory.idle(), "AXI traffic outstanding after the last band");
 
@@ -605,9 +628,11 @@ void Scene::finish(unsigned quiet_cycles) {
   expect_register(ATW_REG_BANDS_STALE, stale, "BANDS_STALE");
   expect_register(ATW_REG_BANDS_LATE, late, "BANDS_LATE");
   expect_register(ATW_REG_BANDS_DROPPED, 0, "BANDS_DROPPED");
-  expect_register(ATW_REG_READ_ERRORS, uint32_t(stats.read_error_bursts), "READ_ERRORS");
-  expect_register(ATW_REG_WRITE_ERRORS, uint32_t(stats.write_error_bursts), "WRITE_ERRORS");
-  expect_register(ATW_REG_POSES_ACCEPTED, uint32_t(harness_.pose.sent().size()),
+  const uint64_t read_errors = stats.read_error_bursts - stats_before_.read_error_bursts;
+  const uint64_t write_errors = stats.write_error_bursts - stats_before_.write_error_bursts;
+  expect_register(ATW_REG_READ_ERRORS, uint32_t(read_errors), "READ_ERRORS");
+  expect_register(ATW_REG_WRITE_ERRORS, uint32_t(write_errors), "WRITE_ERRORS");
+  expect_register(ATW_REG_POSES_ACCEPTED, uint32_t(harness_.pose.sent().size() - poses_before_),
                   "POSES_ACCEPTED");
   expect_register(ATW_REG_POSES_DROPPED, 0, "POSES_DROPPED");
 
@@ -620,16 +645,16 @@ void Scene::finish(unsigned quiet_cycles) {
   }
 
   uint32_t info = apb.read(ATW_REG_READ_ERROR_INFO);
-  harness_.check(((info & ATW_ERROR_INFO_VALID_MASK) != 0) == (stats.read_error_bursts != 0),
+  harness_.check(((info & ATW_ERROR_INFO_VALID_MASK) != 0) == (read_errors != 0),
                  "READ_ERROR_INFO reads " + hex32(info));
-  if (stats.read_error_bursts) {
+  if (read_errors) {
     uint64_t address = apb.read(ATW_REG_READ_ERROR_ADDR_LO) |
                        uint64_t(apb.read(ATW_REG_READ_ERROR_ADDR_HI)) << 32;
     harness_.check(harness_.memory.response(address & ~uint64_t(63), 64, false) != AXI_OKAY,
                    "READ_ERROR_ADDR " + hex64(address) + " is not a failing burst");
   }
   info = apb.read(ATW_REG_WRITE_ERROR_INFO);
-  harness_.check(((info & ATW_ERROR_INFO_VALID_MASK) != 0) == (stats.write_error_bursts != 0),
+  harness_.check(((info & ATW_ERROR_INFO_VALID_MASK) != 0) == (write_errors != 0),
                  "WRITE_ERROR_INFO reads " + hex32(info));
 
   uint32_t raw = apb.read(ATW_REG_IRQ_RAW);
@@ -637,8 +662,8 @@ void Scene::finish(unsigned quiet_cycles) {
   if (!done_.empty()) expected |= ATW_IRQ_BAND_DONE;
   if (stale) expected |= ATW_IRQ_STALE;
   if (late) expected |= ATW_IRQ_LATE;
-  if (stats.read_error_bursts) expected |= ATW_IRQ_READ_ERROR;
-  if (stats.write_error_bursts) expected |= ATW_IRQ_WRITE_ERROR;
+  if (read_errors) expected |= ATW_IRQ_READ_ERROR;
+  if (write_errors) expected |= ATW_IRQ_WRITE_ERROR;
   harness_.check(raw == expected, "IRQ_RAW reads " + hex32(raw) + ", expected " + hex32(expected));
   harness_.check(!harness_.irq(), "irq high with every source disabled");
 
@@ -646,7 +671,8 @@ void Scene::finish(unsigned quiet_cycles) {
   std::printf("traffic: %llu line fills, %llu plane-record reads, %llu write bursts, %u reads "
               "in flight at most\n",
               (unsigned long long)line_fills_, (unsigned long long)plane_reads_,
-              (unsigned long long)stats.write_bursts, stats.reads_outstanding_max);
+              (unsigned long long)(stats.write_bursts - stats_before_.write_bursts),
+              stats.reads_outstanding_max);
 }
 
 // CASE FOLDER

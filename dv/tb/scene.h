@@ -2,6 +2,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <vector>
@@ -100,6 +101,9 @@ class Scene {
   // Checks after the run: quiet engine, counters and logs
   void finish(unsigned quiet_cycles = 2000);
 
+  // Ends every check of this scene, so that a scene built after it can take over the ports
+  void close() { closed_ = true; }
+
   // RESULTS
   struct BandRecord {
     unsigned band = 0;
@@ -154,8 +158,19 @@ class Scene {
   uint64_t line_fills_ = 0;
   uint64_t plane_reads_ = 0;
 
-  // Writes per output pixel since its band last retired
-  std::array<std::vector<uint8_t>, 2> write_count_;
+  // Counts from before the scene was built
+  size_t first_done_ = 0;
+  size_t poses_before_ = 0;
+  AxiStats stats_before_;
+  bool closed_ = false;
+
+  // Writes per pixel of each band not yet retired, by its done index, rows relative to the band
+  struct WriteData {
+    size_t index;    // done index of the burst's band
+    unsigned beats;  // still to come
+  };
+  std::deque<WriteData> write_data_;
+  std::map<size_t, std::array<std::vector<uint8_t>, 2>> write_count_;
   std::vector<bool> band_write_error_;
 
   // Expected AW stream, walked band by band
