@@ -150,6 +150,16 @@ read_error_plane    SLVERR on the left eye's second record burst and DECERR on
                     poisoned
 write_error         SLVERR on two tile rows and DECERR on the band's last burst;
                     write-error flag, log and counter, and an exact band 1
+late_b              8x288 output (nine bands, one tile per eye) free to start
+                    at once, every B 1,000 cycles after its burst's last W
+                    beat; then after ``rst_n`` seven back-to-back frames of
+                    8x64 with B 1,500 to 3,000 cycles late, so band b of a
+                    frame awaits B when band b of the next starts; the ninth
+                    band must meet an earlier one awaiting B; also on w64
+late_b_random       32x320 output, two frames of ten bands on one pose, random
+                    backpressure and B up to 1,800 cycles late from the seed;
+                    a band past the eighth must meet an earlier one awaiting
+                    B; also on w64
 frame_small@w64,    frame_small on ``AXI_DATA_WIDTH`` 64 and 256,
 @w256, @r8, @r64,   ``MAX_READ_BURSTS`` 8 and 64, and ``TCACHE_KB`` 16 and 64
 @c16, @c64
@@ -278,14 +288,15 @@ The points are counted as follows:
 - The 8x8 sub-tile is a descriptor that is not transparent, and the cell is
   in the frame with corners of both signs of w.
 
-Only ``c_last_b_after_next_aw`` needs a test of its own, because every other
-test spaces its bands by their display lines. ``write_band_overlap`` runs four
-bands of 256x128 output on lines of 100 cycles, so each band starts as soon as
-setup takes it, with ``WREADY`` low 75% of the time and every band on one pose
-sent before the first latch window. Besides the model check of every band, it
-requires that each band starts before the band ahead is done and counts, at
-the ports, the band boundaries where the last B comes after the next band's
-first AW. It fails if there are none. Seeds 1 to 3 gave 3 of 3.
+Only ``c_last_b_after_next_aw`` needs a test of its own, because the other
+tests in this table space their bands by their display lines.
+``write_band_overlap`` runs four bands of 256x128 output on lines of 100
+cycles, so each band starts as soon as setup takes it, with ``WREADY`` low 75%
+of the time and every band on one pose sent before the first latch window.
+Besides the model check of every band, it requires that each band starts
+before the band ahead is done and counts, at the ports, the band boundaries
+where the last B comes after the next band's first AW. It fails if there are
+none. Seeds 1 to 3 gave 3 of 3.
 
 Throughput
 ----------

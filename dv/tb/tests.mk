@@ -6,9 +6,11 @@ TESTS := smoke@1 smoke@2 \
 	frame_1080_band@1 \
 	split_16@1 split_8@1 transparent@1 w_crossing@1 edge_1440@1 \
 	read_error_line@1 read_error_line@2 read_error_plane@1 write_error@1 \
+	late_b@1 late_b_random@1 \
 	throughput@1 accuracy@1 \
 	frame_small@1@w64 frame_small@1@w256 frame_small@1@r8 frame_small@1@r64 \
-	frame_small@1@c16 frame_small@1@c64
+	frame_small@1@c16 frame_small@1@c64 \
+	late_b@1@w64 late_b_random@1@w64
 
 # PARAMETER SETS
 TEST_BUILD_w64 := AXI_DATA_WIDTH=64
