@@ -169,6 +169,18 @@ reset_clk_vsync        one clk cycle of ``rst_n`` with ``display_clk`` at
                        before step E: a vsync at E is lost and the set stays
                        pending until a real vsync, and one at E+1 is taken
                        and starts the set's frame
+reset_display_pending  a vsync at the display edge before a two-cycle
+_vsync                 ``display_rst_n`` in a frame streaming to a consumer
+                       ready one cycle in five, with and without a set
+                       pending, and again in the drain of a cut with reads
+                       held past step B: the set applied and the cut
+                       counted, no AR and no beat for 3,000 cycles after G,
+                       then a whole frame at the next vsync
+reset_pulse_in_drain   one clk cycle of ``rst_n`` 0, 1 and 20 cycles after a
+                       SOFT_RESET or an ABORT write, with six or more of
+                       the 800-cycle reads in flight: no assertion, the
+                       ports of any one-cycle ``rst_n``, reset values, a
+                       whole frame after a new commit
 =====================  ======================================================
 
 Control sequences at their edges (one vsync at a time, placed by the test, and

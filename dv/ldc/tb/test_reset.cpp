@@ -100,6 +100,13 @@ class ReadWatch {
   }
   uint64_t ars() const { return line_ars_ + mesh_ars_; }
   const std::vector<uint64_t>& ar_cycles() const { return ar_cycles_; }
+  // AR handshakes of one kind at clk edges after the given cycle
+  uint64_t ars_after(uint64_t cycle, bool mesh) const {
+    uint64_t count = 0;
+    for (size_t i = 0; i < ar_cycles_.size(); ++i)
+      count += ar_cycles_[i] > cycle && ar_mesh_[i] == mesh;
+    return count;
+  }
   uint64_t line_ars() const { return line_ars_; }
   uint64_t mesh_ars() const { return mesh_ars_; }
   const std::set<uint64_t>& lines() const { return lines_; }
@@ -185,6 +192,7 @@ class ReadWatch {
       const uint32_t id = t.m_axi_arid;
       accepted_[id].push_back(now);
       ar_cycles_.push_back(now);
+      ar_mesh_.push_back(id == kMeshId);
       ++outstanding_;
       if (id == kMeshId) {
         ++mesh_ars_;
@@ -216,6 +224,7 @@ class ReadWatch {
   uint64_t last_r_cycle_ = 0;
   std::vector<uint64_t> beat_cycles_;  // R beats taken, in order
   std::vector<uint64_t> ar_cycles_;
+  std::vector<bool> ar_mesh_;
   std::string forbid_ar_;
   bool watch_irq_ = false;
   uint64_t irq_cycle_ = 0;
@@ -1458,6 +1467,263 @@ void run_clk_vsync(Harness& harness) {
   clk_vsync_case(harness, reads, stream, vsync, first, false);
 }
 
+// DISPLAY RESET AFTER A PENDING VSYNC
+// A frame streams to a consumer that takes a beat one display cycle in five, and a vsync comes
+// at the display edge before A of a display_rst_n of two display cycles. Its pulse reaches the
+// clk side at B or earlier, so its set applies, but its frame is cut with the one in flight.
+// Nothing is read or sent for 3,000 clk cycles after G, and a later vsync brings a whole frame
+// under the set. In the drain form an earlier vsync has cut the frame with reads held in flight
+// past B, so the second vsync is taken while the sequencer waits for the units.
+constexpr uint64_t kPendingDisplayPeriod = 5000;  // ps, 200 MHz
+constexpr unsigned kPendingLatency = 300;
+constexpr unsigned kPendingHeldLatency = 1500;
+constexpr double kPendingReadyChance = 0.2;
+constexpr unsigned kPendingPixels = 300;
+constexpr unsigned kPendingQuietCycles = 3000;
+constexpr uint64_t kPendingFrameLimit = 80000;
+constexpr unsigned kCutCycles = 8;  // from a vsync's pulse to the cut
+
+void set_read_latency(Harness& harness, ReadWatch& reads, unsigned latency) {
+  harness.memory.config().read_latency = latency;
+  reads.set_latency(latency);
+}
+
+void pending_vsync_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
+                        const LdcConfig& active, const LdcConfig* pending, bool in_drain) {
+  const std::string name = std::string(in_drain ? "vsync in a cut's drain" : "vsync") +
+                           (pending ? " with a set pending" : "") +
+                           " before a display_rst_n of two cycles";
+  std::printf("%s, display_clk period %llu ps\n", name.c_str(),
+              (unsigned long long)harness.display.period());
+  Display& display = harness.display;
+  const uint64_t period = display.period();
+
+  // A frame in flight under the slow consumer
+  const unsigned index = unsigned(display.frames().size());
+  const uint64_t frame_vsync = display.vsyncs() + 1;
+  display.set_mode(StreamMode::random_ready, kPendingReadyChance);
+  display.start(50);
+  harness.wait_for(
+      [&] {
+        return display.frames().size() > index &&
+               display.frames()[index].rgb.size() >= kPendingPixels;
+      },
+      kPendingFrameLimit, std::to_string(kPendingPixels) + " pixels of frame " +
+                              std::to_string(index));
+  harness.check(display.frames()[index].vsyncs == frame_vsync,
+                "frame " + std::to_string(index) + " began after vsync " +
+                    std::to_string(display.frames()[index].vsyncs) + ", expected " +
+                    std::to_string(frame_vsync));
+  if (pending) commit_set(harness, *pending);
+  write_register(harness, ATW_LDC_REG_IRQ_RAW, ATW_LDC_IRQ_ALL);
+  const uint32_t late = read_register(harness, ATW_LDC_REG_FRAMES_LATE);
+  const uint32_t done = read_register(harness, ATW_LDC_REG_FRAMES_DONE);
+  const uint32_t pending_bit = pending ? ATW_LDC_STATUS_SET_PENDING_MASK : 0;
+  expect_register(harness, ATW_LDC_REG_STATUS, ATW_LDC_STATE_RUNNING | pending_bit,
+                  "STATUS before the " + name);
+
+  // Line fills are cancelled from the cut on, and at most one mesh burst may still go out
+  uint64_t cut = 0;
+  if (in_drain) {
+    // Reads issued before the change keep their latency, so they are let home first
+    set_read_latency(harness, reads, kPendingHeldLatency);
+    harness.step(kPendingLatency + 1);
+    harness.wait_for(
+        [&] { return reads.outstanding() > 0 && reads.first_due() > harness.cycle() + 600; },
+        4000, "a read held in flight");
+    const uint64_t edge = display_grid(harness).after(harness.time(), 2);
+    cut = clk_index(clk_grid().after(edge, 3)) + kCutCycles;
+    vsync.arm(edge);
+    harness.wait_for([&] { return harness.cycle() > cut; }, 100, "the cut by the first vsync");
+    vsync.check_done("the first vsync of the " + name);
+    expect_register(harness, ATW_LDC_REG_STATUS,
+                    ATW_LDC_STATE_DRAINING | (pending ? ATW_LDC_STATUS_SET_DUE_MASK : 0),
+                    "STATUS in the cut's drain");
+  }
+
+  const ClockGrid grid = display_grid(harness);
+  const uint64_t edge = grid.after(harness.time(), 2);
+  const uint64_t pulse = clk_grid().after(edge, 3);
+  const ResetSteps steps = reset_steps(grid, clk_grid(), edge + period, 2);
+  print_steps(steps);
+  harness.check(pulse <= steps.b, "stimulus: the vsync's pulse at " + std::to_string(pulse) +
+                                      " ps comes after B at " + std::to_string(steps.b) + " ps");
+  if (!in_drain) cut = clk_index(pulse) + kCutCycles;
+  vsync.arm(edge);
+  harness.pulse_display_reset_at(steps.a, 2);
+  stream.expect_idle_after(edge, name);
+  harness.wait_for([&] { return harness.in_display_reset(); }, 100, "display_rst_n");
+  stream.expect_low_through(steps.g + 3 * period, "G of the display reset after the " + name);
+  const uint64_t beats = display.beats();
+  harness.wait_for([&] { return harness.time() > steps.g; }, 200, "step G");
+  vsync.check_done(name);
+  if (in_drain)
+    harness.check(reads.outstanding_after(clk_index(steps.b)) > 0,
+                  "stimulus: no read outstanding at B, so the cut's drain had ended");
+
+  // Nothing starts without a vsync taken from G
+  const std::string quiet = std::to_string(kPendingQuietCycles) + " cycles after G of the " +
+                            "display reset that follows the " + name;
+  reads.forbid_ar("G of the display reset after the " + name + ", with no vsync since");
+  harness.step(kPendingQuietCycles);
+  reads.allow_ar();
+  harness.check(display.beats() == beats, std::to_string(display.beats() - beats) +
+                                              " beats taken from A up to " + quiet);
+  const uint64_t fills = reads.ars_after(cut, false), bursts = reads.ars_after(cut, true);
+  harness.check(fills == 0 && bursts <= 1,
+                std::to_string(fills) + " line fills and " + std::to_string(bursts) +
+                    " mesh bursts from the cut up to " + quiet +
+                    ", expected none and at most one");
+
+  // The vsync's set is active, the cut counted and nothing else left
+  expect_register(harness, ATW_LDC_REG_STATUS, 0, "STATUS " + quiet);
+  expect_register(harness, ATW_LDC_REG_COMMIT_STATUS, ATW_LDC_COMMIT_APPLIED,
+                  "COMMIT_STATUS " + quiet);
+  expect_register(harness, ATW_LDC_REG_IRQ_RAW,
+                  ATW_LDC_IRQ_LATE_FRAME | (pending ? ATW_LDC_IRQ_COMMIT_APPLIED : 0),
+                  "IRQ_RAW " + quiet);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done, "FRAMES_DONE " + quiet);
+  expect_register(harness, ATW_LDC_REG_LAST_FRAME,
+                  ATW_LDC_LAST_FRAME_VALID_MASK | ATW_LDC_LAST_FRAME_LATE_MASK,
+                  "LAST_FRAME " + quiet);
+  // Whether a vsync taken in a cut's drain counts a second late frame is left open
+  const uint32_t late_now = read_register(harness, ATW_LDC_REG_FRAMES_LATE);
+  harness.check(late_now == late + 1 || (in_drain && late_now == late + 2),
+                "FRAMES_LATE reads " + std::to_string(late_now) + " " + quiet + ", expected " +
+                    std::to_string(late + 1) + (in_drain ? " or " + std::to_string(late + 2) : ""));
+  check_cut_frame(harness, index, active);
+
+  // A whole frame under the set at the next vsync
+  set_read_latency(harness, reads, kPendingLatency);
+  const LdcConfig& applied = pending ? *pending : active;
+  const uint64_t next_vsync = display.vsyncs() + 1;
+  display.start(50);
+  wait_frame(harness, index + 1, kPendingFrameLimit);
+  check_next_frame(harness, index + 1, applied, next_vsync, next_vsync);
+  wait_idle_state(harness, "the frame after the " + name);
+  expect_register(harness, ATW_LDC_REG_FRAMES_DONE, done + 1,
+                  "FRAMES_DONE after the frame that follows the " + name);
+}
+
+void run_pending_vsync(Harness& harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
+  VsyncAt vsync(harness);
+  LdcConfig first, second;
+  load_small_sets(harness, first, second);
+  harness.set_display_clock(kPendingDisplayPeriod,
+                            seeded_display_phase(harness, kPendingDisplayPeriod));
+  set_read_latency(harness, reads, kPendingLatency);
+  // One vsync for each start of the timing generator
+  harness.display.set_frame_cycles(1'000'000'000);
+  harness.set_watchdog(harness.cycle() + 9 * kPendingFrameLimit);
+
+  commit_set(harness, first);
+  enable(harness);
+  pending_vsync_case(harness, reads, stream, vsync, first, nullptr, false);
+  pending_vsync_case(harness, reads, stream, vsync, first, &second, false);
+  pending_vsync_case(harness, reads, stream, vsync, second, &first, true);
+}
+
+// ONE-CYCLE rst_n IN AN ABORT OR SOFT RESET
+// A frame runs with 800-cycle reads, and with at least twelve of them in flight CTRL is written
+// with SOFT_RESET or ABORT alone. rst_n follows for one clk edge, with the memory's reset, 0, 1
+// or 20 cycles after the write has completed, while the sequence still waits for six or more
+// reads. The reset ends the sequence, and the ports, the registers and the frame after a new
+// commit are those of any one-cycle rst_n.
+constexpr unsigned kDrainPulseLatency = 800;
+constexpr unsigned kDrainPulseReads = 6;
+
+void drain_pulse_case(Harness& harness, ReadWatch& reads, StreamWatch& stream, VsyncAt& vsync,
+                      const LdcConfig& config, uint32_t ctrl, unsigned delay, bool write_first) {
+  const std::string sequence = ctrl == ATW_LDC_CTRL_SOFT_RESET_MASK ? "soft reset" : "abort";
+  const std::string name = "one-cycle rst_n " + std::to_string(delay) + " cycles after the " +
+                           sequence + " write";
+  std::printf("%s, display_clk period %llu ps\n", name.c_str(),
+              (unsigned long long)harness.display.period());
+  Display& display = harness.display;
+
+  set_read_latency(harness, reads, kDrainPulseLatency);
+  commit_set(harness, config);
+  enable(harness);
+  const unsigned index = unsigned(display.frames().size());
+  start_after_frames(harness, config, 50);
+  harness.wait_for(
+      [&] {
+        return display.frames().size() > index && !display.frames()[index].complete() &&
+               display.frames()[index].rgb.size() >= 64 &&
+               reads.outstanding() >= 2 * kDrainPulseReads &&
+               reads.mesh_outstanding() < reads.outstanding();
+      },
+      after_frame_limit(harness, config), "reads in flight for the " + sequence);
+
+  ApbResult write = harness.apb.access(true, ATW_LDC_REG_CTRL, ctrl, 0xf);
+  harness.check(!write.slverr, "PSLVERR on the " + sequence + " write");
+  harness.step(delay);
+  display.stop();
+  const ResetSteps steps =
+      reset_steps(clk_grid(), display_grid(harness), (harness.cycle() + 1) * kClockPeriod);
+  print_steps(steps);
+  const unsigned in_flight = reads.outstanding();
+  harness.check(in_flight >= kDrainPulseReads,
+                "stimulus: " + std::to_string(in_flight) + " reads in flight at the " + name +
+                    ", expected at least " + std::to_string(kDrainPulseReads));
+  std::printf("%u reads in flight at the reset, %zu pixels of frame %u taken\n", in_flight,
+              display.frames()[index].rgb.size(), index);
+
+  stream.expect_last_beat_after(steps.b, name);
+  vsync.arm(display_grid(harness).after(steps.e, 1));
+  harness.set_reset_probe(true, ATW_LDC_REG_IRQ_ENABLE, ATW_LDC_IRQ_ALL);
+  harness.set_reset(true);
+  harness.step(1);
+
+  const uint32_t colour = 0x6b0000u | ctrl << 8 | delay;
+  FirstAccess access = post_first_access(harness, write_first, colour);
+  harness.set_reset_probe(false);
+  harness.set_reset(false);
+  set_read_latency(harness, reads, kLatency);
+  reads.forbid_ar(name + " with no set committed");
+  check_first_access(harness, access, access.posted + 1, 0, name);
+  harness.wait_for([&] { return harness.time() > steps.g; }, 400, "the end of the handshake");
+  vsync.check_done(name);
+  expect_quiet(harness, reads, stream, name);
+
+  expect_reset_state(harness, "after the " + name);
+  expect_cleared_shadow(harness, colour, name);
+  check_cut_frame(harness, index, config);
+
+  // The set committed again and a whole frame at the vsync after it
+  commit_set(harness, config);
+  enable(harness);
+  const uint64_t next_vsync = display.vsyncs() + 1;
+  start_after_frames(harness, config, 50);
+  harness.wait_for([&] { return display.vsyncs() >= next_vsync; }, 1000,
+                   "vsync after the commit");
+  reads.allow_ar();
+  reads.expect_first_ar();
+  wait_frame(harness, index + 1, after_frame_limit(harness, config));
+  check_next_frame(harness, index + 1, config, next_vsync, next_vsync);
+  harness.check(reads.first_ar_cycle() != 0, "no AR after the " + name);
+  display.stop();
+  wait_idle_state(harness, "the frame after the " + name);
+}
+
+void run_drain_pulses(Harness& harness) {
+  ReadWatch reads(harness);
+  StreamWatch stream(harness);
+  ResetPortWatch ports(harness);
+  VsyncAt vsync(harness);
+  LdcConfig config = reset_config();
+  load_reset_config(harness, config);
+  harness.set_watchdog(harness.cycle() + 6 * (after_frame_limit(harness, config) + 40000));
+
+  unsigned count = 0;
+  for (uint32_t ctrl : {ATW_LDC_CTRL_SOFT_RESET_MASK, ATW_LDC_CTRL_ABORT_MASK})
+    for (unsigned delay : {0u, 1u, 20u})
+      drain_pulse_case(harness, reads, stream, vsync, config, ctrl, delay, count++ % 2 == 0);
+}
+
 }  // namespace
 
 // ABORT WITH NO FRAME RUNNING
@@ -1826,3 +2092,14 @@ LDC_TEST(reset_display_vsync_fast, harness) { run_vsync_sweep(harness, PulseCloc
 // A set committed right after the pulse, then a vsync at E, which is lost, or at E+1
 
 LDC_TEST(reset_clk_vsync, harness) { run_clk_vsync(harness); }
+
+// DISPLAY RESET AFTER A PENDING VSYNC
+// A vsync at the display edge before a display_rst_n of two cycles in a streaming frame, with
+// and without a set pending, and in the drain of a cut
+
+LDC_TEST(reset_display_pending_vsync, harness) { run_pending_vsync(harness); }
+
+// ONE-CYCLE rst_n IN AN ABORT OR SOFT RESET
+// The pulse 0, 1 and 20 cycles after the CTRL write, with reads in flight
+
+LDC_TEST(reset_pulse_in_drain, harness) { run_drain_pulses(harness); }

@@ -14,3 +14,7 @@ LDC_TESTS += reset_pulse_stall_slow@1 reset_pulse_stall_equal@1 reset_pulse_stal
 	reset_display_toggle_slow@1 reset_display_toggle_equal@1 reset_display_toggle_fast@1 \
 	reset_display_vsync_slow@1 reset_display_vsync_equal@1 reset_display_vsync_equal@2 \
 	reset_display_vsync_fast@1 reset_clk_vsync@1 reset_clk_vsync@2
+# A vsync just before a two-cycle display_rst_n in a streaming frame, and one-cycle rst_n pulses
+# in an abort and a soft reset with reads in flight
+LDC_TESTS += reset_display_pending_vsync@1 reset_display_pending_vsync@2 \
+	reset_pulse_in_drain@1 reset_pulse_in_drain@2
