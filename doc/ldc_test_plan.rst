@@ -79,6 +79,12 @@ late_frame_inflight    vsync with all 32 reads outstanding: the cut frame,
                        FRAMES_LATE, LATE_FRAME, LAST_FRAME, the byte counters,
                        and a beat-by-beat stream check that nothing of the old
                        frame follows the new TUSER
+vsync_before_first     vsync V2 at each of 16 display edges around the one
+_pixel                 before the first pixel of V1's frame, 250 MHz
+                       ``display_clk``, the other set committed between
+                       them: V1's frame cut short from its TUSER or never
+                       shown, V2's whole under the new set, a TUSER beat
+                       first after every vsync, one late frame
 =====================  ======================================================
 
 Read errors (the model predicts every poisoned pixel from the error

@@ -511,6 +511,99 @@ std::vector<InvalidSet> invalid_sets(const LdcConfig& valid) {
   return sets;
 }
 
+// VSYNC AND TUSER AT THE PORTS
+// Each vsync makes the display side discard up to the next start of frame, so a beat taken after
+// it carries TUSER unless it was already presented at the vsync. Each frame on the stream needs
+// a vsync of its own, so the n-th TUSER comes after at least n vsyncs.
+class TuserWatch {
+ public:
+  explicit TuserWatch(Harness& harness) : harness_(harness) {
+    harness.add_display_monitor([this] { sample(); });
+  }
+
+ private:
+  void sample() {
+    if (harness_.in_display_reset()) return;
+    Vatw_ldc_top& top = harness_.dut();
+    const uint64_t edge = harness_.display.next_rise();
+    const bool valid = top.m_axis_video_tvalid;
+    const bool ready = top.m_axis_video_tready;
+    const uint32_t data = top.m_axis_video_tdata & 0xffffff;
+    if (valid && ready) {
+      if (top.m_axis_video_tuser) {
+        ++starts_;
+        if (starts_ > vsyncs_)
+          harness_.fail("TUSER of stream frame " + std::to_string(starts_ - 1) + " at " +
+                        std::to_string(edge) + " ps after only " + std::to_string(vsyncs_) +
+                        " vsyncs");
+        discarding_ = false;
+      } else if (discarding_ && !(held_ && data == held_data_)) {
+        harness_.fail("beat " + hex(data, 6) + " without TUSER at " + std::to_string(edge) +
+                      " ps after vsync " + std::to_string(vsyncs_) +
+                      ", which discards up to the next start of frame");
+      }
+      held_ = false;
+    }
+    if (top.display_vsync) {
+      ++vsyncs_;
+      discarding_ = true;
+      held_ = valid && !ready;
+      held_data_ = data;
+    }
+  }
+
+  Harness& harness_;
+  uint64_t vsyncs_ = 0;
+  uint64_t starts_ = 0;
+  bool discarding_ = false;
+  bool held_ = false;
+  uint32_t held_data_ = 0;
+};
+
+// VSYNC PAIRS
+constexpr uint64_t kPairDisplayPeriod = 4000;  // ps, 250 MHz
+constexpr unsigned kPairLatency = 40;
+constexpr int kPairFirstOffset = -3;  // V2 in display cycles from the edge before V1's first pixel
+constexpr int kPairLastOffset = 12;
+
+// Time of the n-th clk edge after a time
+uint64_t clk_edge_after(uint64_t time, unsigned n) {
+  return (time / kClockPeriod + n) * kClockPeriod;
+}
+
+// Starts the timing generator so that the display edge at the given time takes its vsync
+void vsync_at(Harness& harness, uint64_t time) {
+  const uint64_t period = harness.display.period();
+  const uint64_t next = harness.display.next_rise();
+  harness.check(time >= next + period && (time - next) % period == 0,
+                "stimulus: vsync edge at " + std::to_string(time) +
+                    " ps is not a coming display edge");
+  harness.display.start((time - next) / period - 1);
+}
+
+// Display edge that takes the latest vsync
+uint64_t last_vsync_edge(const Harness& harness) {
+  return harness.display.vsync_times().back() + harness.display.period();
+}
+
+// A frame that no vsync cuts, under the active set; returns the display cycles from the edge
+// that takes its vsync to the one that takes its first pixel
+uint64_t lone_frame(Harness& harness, const Set& set) {
+  const Display& display = harness.display;
+  const unsigned index = unsigned(display.frames().size());
+  const uint64_t number = display.vsyncs() + 1;
+  harness.display.start(4);
+  harness.wait_for([&] { return display.vsyncs() >= number; }, 100, "vsync launch");
+  const uint64_t edge = last_vsync_edge(harness);
+  harness.wait_for(
+      [&] { return display.frames().size() > index && display.frames()[index].complete(); },
+      40000, "frame " + std::to_string(index));
+  harness.check(display.frames()[index].vsyncs == number,
+                "frame " + std::to_string(index) + " began after another vsync");
+  check_frame_under(harness, index, set, true);
+  return (display.frames()[index].first_time - edge) / display.period();
+}
+
 }  // namespace
 
 // COMMIT AT THE NEXT VSYNC
@@ -1049,4 +1142,119 @@ LDC_TEST(late_frame_inflight, harness) {
   }
   harness.check(!seen[0].complete() && seen[1].complete() && seen[2].complete(),
                 "stream monitor: frame 0 whole or frame 1 or 2 cut");
+}
+
+// SECOND VSYNC AS THE FIRST PIXEL LEAVES
+// Vsync V1 starts a frame, the other set is committed once V1 has crossed, and vsync V2 comes at
+// each display edge from four before to eleven after the one that took the first pixel of a
+// lone frame of the same set. V2 makes the display side discard up to the next start of frame,
+// which is V1's first pixel whenever it is in the FIFO or still to come, so the stream carries
+// V1's frame cut short from its TUSER and then V2's frame whole under the other set. A frame cut
+// on the clk side before its first pixel was written does not appear at all.
+
+LDC_TEST(vsync_before_first_pixel, harness) {
+  std::mt19937_64 random(harness.options().seed * 0x9e3779b97f4a7c15ull + 5);
+  harness.set_display_clock(kPairDisplayPeriod, random() % kPairDisplayPeriod);
+  harness.memory.config().read_latency = kPairLatency;
+  Set a = load_set(harness, "A", 0, 48, 24, 16);
+  Set b = load_set(harness, "B", 1, 48, 24, 16);
+  TuserWatch watch(harness);
+  Display& display = harness.display;
+  display.expect_frame(48, 24);
+  DisplayTimingConfig timing;
+  timing.h_total = 100;
+  timing.v_total = 10'000'000;
+  timing.h_active = 0;
+  timing.v_active = 0;
+  timing.h_start = 0;
+  timing.v_start = 0;
+  display.configure(timing);
+  display.set_mode(StreamMode::always_ready);
+  harness.set_watchdog(harness.cycle() + 2'000'000);
+  const uint64_t period = display.period();
+
+  // First-pixel time of each set, on a frame whose vsync changes nothing
+  start_block(harness, a);
+  lone_frame(harness, a);
+  const uint64_t first_a = lone_frame(harness, a);
+  write_shadow(harness, b.config);
+  commit(harness);
+  lone_frame(harness, b);
+  const uint64_t first_b = lone_frame(harness, b);
+  std::printf("first pixel %llu display cycles after its vsync under A, %llu under B\n",
+              (unsigned long long)first_a, (unsigned long long)first_b);
+
+  const Set* active = &b;
+  const Set* other = &a;
+  unsigned cut_shown = 0, v2_first = 0;
+  for (int offset = kPairFirstOffset; offset <= kPairLastOffset; ++offset) {
+    const uint64_t first_pixel = active == &a ? first_a : first_b;
+    const std::string when = "V2 " + std::to_string(offset) +
+                             " display cycles from the edge before V1's first pixel";
+    write_shadow(harness, other->config);
+    clear_irq(harness);
+    const uint32_t late = read_register(harness, ATW_LDC_REG_FRAMES_LATE);
+    const uint32_t done = read_register(harness, ATW_LDC_REG_FRAMES_DONE);
+    const size_t before = display.frames().size();
+
+    // V1, the commit after its pulse, then V2
+    const uint64_t v1_number = display.vsyncs() + 1;
+    display.start(4);
+    harness.wait_for([&] { return display.vsyncs() >= v1_number; }, 100, "V1 launch");
+    const uint64_t v1 = last_vsync_edge(harness);
+    const uint64_t v2 = v1 + uint64_t(int64_t(first_pixel) - 1 + offset) * period;
+    harness.wait_for([&] { return harness.time() > clk_edge_after(v1, 3) + 4 * kClockPeriod; },
+                     50, "V1's pulse");
+    commit(harness);
+    harness.check(harness.time() + 2 * period < v2,
+                  "stimulus: the commit after V1 ended at " + std::to_string(harness.time()) +
+                      " ps, too close to V2 at " + std::to_string(v2) + " ps");
+    vsync_at(harness, v2);
+    harness.wait_for([&] { return display.vsyncs() > v1_number; }, 1000, "V2 launch");
+    harness.check(last_vsync_edge(harness) == v2, "stimulus: V2 taken at " +
+                                                      std::to_string(last_vsync_edge(harness)) +
+                                                      " ps, not " + std::to_string(v2) + " ps");
+
+    // V1's frame cut short, if any of it was written, then V2's frame whole
+    harness.wait_for(
+        [&] { return display.frames().size() > before && display.frames().back().complete(); },
+        40000, "a whole frame after V2, " + when);
+    harness.step(300);
+    const size_t count = display.frames().size() - before;
+    harness.check(count == 1 || count == 2, std::to_string(count) +
+                                                " frames on the stream after V1, expected V1's "
+                                                "cut short and V2's, or V2's alone, " + when);
+    const unsigned last = unsigned(display.frames().size() - 1);
+    harness.check(display.frames()[last].vsyncs == v1_number + 1,
+                  "whole frame " + std::to_string(last) + " began after vsync " +
+                      std::to_string(display.frames()[last].vsyncs) + ", expected V2, " + when);
+    check_frame_under(harness, last, *other, true);
+    uint64_t cut_first = 0;
+    if (count == 2) {
+      check_frame_under(harness, unsigned(before), *active, false);
+      cut_first = display.frames()[before].first_time;
+      ++cut_shown;
+      if (cut_first > v2) ++v2_first;
+    }
+
+    // One late frame, the other set applied and its frame done
+    expect_status(harness, ATW_LDC_STATE_IDLE, false, false, "after " + when);
+    expect_commit_status(harness, ATW_LDC_COMMIT_APPLIED, 0, "after " + when);
+    expect_register(harness, ATW_LDC_REG_FRAMES_LATE, "FRAMES_LATE", late + 1, "after " + when);
+    expect_register(harness, ATW_LDC_REG_FRAMES_DONE, "FRAMES_DONE", done + 1, "after " + when);
+    expect_register(harness, ATW_LDC_REG_LAST_FRAME, "LAST_FRAME", ATW_LDC_LAST_FRAME_VALID_MASK,
+                    "after " + when);
+    expect_irq(harness, ATW_LDC_IRQ_ALL,
+               ATW_LDC_IRQ_LATE_FRAME | ATW_LDC_IRQ_COMMIT_APPLIED | ATW_LDC_IRQ_FRAME_DONE,
+               "after " + when);
+    if (count == 2)
+      std::printf("%s: V1's frame cut after %zu pixels, its TUSER %lld display cycles after V2\n",
+                  when.c_str(), display.frames()[before].rgb.size(),
+                  (long long)(int64_t(cut_first) - int64_t(v2)) / int64_t(period));
+    else
+      std::printf("%s: V1's frame not on the stream\n", when.c_str());
+    std::swap(active, other);
+  }
+  harness.check(v2_first > 0, "stimulus: no point had V1's TUSER taken after V2 (" +
+                                  std::to_string(cut_shown) + " showed V1's frame)");
 }
