@@ -29,9 +29,10 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # DISPLAY CLOCK
-# The display controller's pixel clock, unrelated to clk. We assume the 1080p
-# rate of 148.5 MHz.
-set display_clock_period 6734
+# The display controller's pixel clock, unrelated to clk. It is constrained at
+# 250 MHz, the fastest display clock the engine supports, above the 222.75 MHz of
+# 1080p at 90 Hz.
+set display_clock_period 4000
 create_clock -name display_clk -period $display_clock_period [get_ports display_clk]
 
 # CROSSINGS
