@@ -3,6 +3,7 @@
 # synth; results in $(BUILD)/pnr.
 LAYOUT_DIR := syn/layout
 PNR_CORES ?= 4
+PNR_CLOCKS := clk=2353 display_clk=4000
 
 .PHONY: pnr pnr-only
 pnr: synth
@@ -10,7 +11,7 @@ pnr: synth
 
 # pnr-only lays out the netlist that make synth left in $(BUILD)/synth.
 pnr-only:
-	PLATFORM_DIR=$(PLATFORM_DIR) PNR_CORES=$(PNR_CORES) \
+	PLATFORM_DIR=$(PLATFORM_DIR) PNR_CORES=$(PNR_CORES) PNR_CLOCKS="$(PNR_CLOCKS)" \
 	  tools/layout.sh $(TOP) $(BUILD)/synth $(LAYOUT_DIR) $(BUILD)/pnr "$(MACRO_NAMES)" \
 	  $(SYNTH_SDC)
 
