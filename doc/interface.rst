@@ -38,7 +38,8 @@ signal                dir  width  meaning
 ====================  ===  =====  ==========================================
 clk                   in   1      clock
 rst_n                 in   1      synchronous reset, active low
-display_clk           in   1      display controller's pixel clock
+display_clk           in   1      display controller's pixel clock, up to
+                                  250 MHz
 display_rst_n         in   1      reset of the display side, synchronous to
                                   display_clk, active low
 display_vsync         in   1      one-cycle pulse at frame start, in

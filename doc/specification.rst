@@ -138,7 +138,10 @@ the handshake drop before the reset ends. The checker asserts this.
 Constraints
 ~~~~~~~~~~~
 
-We assume a 148.5 MHz pixel clock (6,734 ps), the 1080p rate, for timing.
+``display_clk`` is timed at 250 MHz (4,000 ps), the fastest display clock
+the engine supports. A 1920x1080 panel at 90 Hz, with 2,200 pixels a line and
+1,125 lines a frame, runs its pixel clock at 222.75 MHz.
+
 The crossing paths are bounded by ``set_max_delay`` in both directions rather
 than cut by ``set_clock_groups -asynchronous``. The timer gives a clock group
 exception priority over ``set_max_delay``, so with clock groups the holding
@@ -151,8 +154,8 @@ clocks mean nothing and are removed.
 .. code-block:: tcl
 
    # DISPLAY CLOCK
-   # 148.5 MHz pixel clock, unrelated to clk
-   set display_clock_period 6734
+   # 250 MHz, the fastest pixel clock supported, unrelated to clk
+   set display_clock_period 4000
    create_clock -name display_clk -period $display_clock_period [get_ports display_clk]
 
    # CROSSINGS

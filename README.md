@@ -154,10 +154,10 @@ otherwise, with the make target named.
 | RTL cover points of the test plan | 16 of 16 reached | every one | `make coverage` |
 | mutation campaign, 30 one-line faults | 24 killed, 4 proved equivalent, 2 waived | every fault killed or proved, at most 2 waived | `make mutants` |
 | formal proofs | 3 unbounded (retirement, queue, read bound), fill bookkeeping bounded at 16 cycles | | `make formal` |
-| synthesis at the ASAP7 slow corner, 2,353 ps | 220,467 cells, 49,729 um2 (17,245 um2 of macros), WNS +48 ps in the timing report | no negative slack | `make synth` |
-| layout, slow corner (WC) | setup WNS +200.3 ps, TNS 0, worst hold +25.9 ps | no negative slack | `make pnr` |
-| layout, fast corner (BC) | setup WNS +625.5 ps, TNS 0, worst hold +10.7 ps | no negative slack | `make pnr` |
-| layout, routing | 247,876 cells, 54.7% of a 310 x 310 um core, 32 macros, 262,175 of 262,175 nets routed, 0 router DRC violations | every net routed, no DRC violation | `make pnr` |
+| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 220,075 cells, 49,735 um2 (17,245 um2 of macros), WNS +37 ps in the timing report | no negative slack | `make synth` |
+| layout, slow corner (WC), 2,353 ps for `clk` and 4,000 ps for `display_clk` | setup WNS +211.4 ps, TNS 0, worst hold +29.3 ps | no negative slack | `make pnr` |
+| layout, fast corner (BC), 2,353 ps for `clk` and 4,000 ps for `display_clk` | setup WNS +622.0 ps, TNS 0, worst hold +11.1 ps | no negative slack | `make pnr` |
+| layout, routing | 244,556 cells, 54.5% of a 310 x 310 um core, 32 macros, 258,853 of 258,853 nets routed, 0 router DRC violations, both clock periods and every port with its own minimum and maximum delay checked in the final SDC | every net routed, no DRC violation | `make pnr` |
 | equivalence of the synthesized and the routed netlist with the RTL, SRAM macros compared at their pins | both proved equal, in one run each of the whole design | proved | `make eq-synth`, `make eq-route` |
 | synthesized netlist, top-level tests | smoke and frame_small pass | smoke passes | `make gate-smoke` |
 | synthesized and routed netlists from X | every VALID, READY, PREADY, PSLVERR, band_done_valid, irq and LAST output known in the 500 cycles after reset | known | `make gate-reset` |
