@@ -43,7 +43,7 @@ constexpr unsigned kAxiIdWidth = ceil_log2(kMaxReadBursts) + 1;
 
 // CLOCKS
 constexpr uint64_t kClockPeriod = 2353;         // ps
-constexpr uint64_t kDisplayClockPeriod = 6734;  // ps, 148.5 MHz pixel clock
+constexpr uint64_t kDisplayClockPeriod = 6734;  // ps, 148.5 MHz, the pixel clock of 1080p at 60 Hz
 
 class TestFailure : public std::runtime_error {
  public:

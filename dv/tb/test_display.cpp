@@ -86,7 +86,7 @@ uint32_t read_register(Harness& harness, uint32_t offset) {
 }  // namespace
 
 // UNRELATED CLOCKS
-// Two frames with the 148.5 MHz pixel clock (slower than clk), then two with a 1,901 ps one
+// Two frames with a 148.5 MHz pixel clock (slower than clk), then two with a 1,901 ps one
 // (faster). The line lasts the same time in both, and every band is checked against the model.
 ATW_TEST(display_unrelated_clocks, harness) {
   random_backpressure(harness.memory, harness.options().seed);

@@ -9,7 +9,7 @@ DISPLAY_SYNC_UNIT_BIN := $(DISPLAY_SYNC_UNIT_DIR)/obj/tb_display_sync
 
 # Runs are NAME:PLUSARGS, with commas between plusargs. Periods are in ps.
 # slower: display clock slower than clk, phase drifting with the period ratio
-# pixel: the assumed 148.5 MHz pixel clock
+# pixel: a 148.5 MHz pixel clock, 1080p at 60 Hz
 # faster: display clock about twice as fast as clk
 # locked: the same period as clk with no jitter, so the edges never drift apart
 # burst: lines of three display cycles, so events meet a busy handshake
