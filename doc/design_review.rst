@@ -252,11 +252,12 @@ fixes are in the lens corrector specification.
 Later findings on the lens corrector
 ------------------------------------
 
-Three faults were found in the corrector after its design was complete,
-one by a probe in simulation, one by its throughput tests and one by a
-formal proof of the reset crossing. The reset fix
-changed the reset crossing, so its plan was reviewed again in the same way
-as the first plan, and that review's findings follow in the next table.
+Four faults were found in the corrector after its design was complete,
+one by a probe in simulation, one by its throughput tests, one by a formal
+proof of the reset crossing and one by the reset from X of its netlist. The
+fix of LR7 changed the reset crossing, so its plan was reviewed again in the
+same way as the first plan, and that review's findings follow in the next
+table.
 
 .. list-table::
    :header-rows: 1
@@ -302,11 +303,23 @@ as the first plan, and that review's findings follow in the next table.
        new request, and the write end cleared its pointer while the read
        end ran.
      - high
-     - An acknowledge chain is cleared when its request rises, a request
-       chain only while the receiving side is in reset with its own
-       request up, and a return ends only when the acknowledge is low with
-       the other side's request gone.
+     - An acknowledge chain is cleared when its request rises, and a
+       return ends only on a low acknowledge that a clear of the request
+       chain cannot explain.
      - the formal tasks ldc_fifo bridge and bridge_warm, the reset tests
+   * - LR10
+     - Both resets held from an unknown start. A side whose request has
+       fallen waited for the other side's request to be gone, which that
+       side keeps up for as long as its reset lasts, so the bridge settled
+       only after a release and its registers stayed X in a four-state
+       netlist simulation, with ``TVALID``, ``TUSER`` and ``TLAST``.
+     - high
+     - A request chain is cleared by the receiving side's reset, which
+       sends back whether it cleared the chain at its last edge and within
+       the synchronizer's depth. A return also ends on a low acknowledge
+       when the chain was seen cleared in a sample taken after the fall.
+     - ``make ldc-gate-reset``, the formal tasks ldc_fifo bridge and
+       bridge_warm, the reset tests
 
 Reset crossing review
 ---------------------

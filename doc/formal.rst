@@ -528,8 +528,14 @@ request: at power-up, where the acknowledge synchronizer came up high, and
 with a slow display clock, where an acknowledge of an earlier handshake was
 still on its way. In both traces the write end cleared its pointer while
 the read end ran. The bridge now clears an acknowledge chain when its
-request rises, and both tasks pass (the lens corrector specification,
-Clocks and resets, gives the rule).
+request rises, and ends a return only on a low acknowledge that a clear of
+the request chain cannot explain, and both tasks pass (the lens corrector
+specification, Clocks and resets, gives the rules). Each task takes five to
+six minutes with two at a time. Both fail on copies of the bridge where a
+return ends on any low acknowledge, or where a clear of the request chain
+ends a return without a sample taken after the fall. bridge also fails on a
+copy where the acknowledge chain is not cleared when its request rises,
+which bridge_warm passes.
 
 Fetch addresses
 ^^^^^^^^^^^^^^^

@@ -46,10 +46,17 @@ released.
 
 An acknowledge counts only for the request it answers, whatever the power-up
 state and the clock ratio. Its synchronizer is cleared at the edge where the
-request rises and while the request is up in reset, and a request
-synchronizer is cleared only while the receiving side is in reset with its
-own request up. A side whose request has fallen takes the acknowledge as
-gone only while it does not see the other side's request. A reset that comes
+request rises and while the request is up in reset. A request synchronizer
+is cleared at every edge of the receiving side with that side's reset low.
+The receiving side sends two flags back, each through its own synchronizer:
+whether it cleared the chain at its last edge, and whether it did so at any
+of its last two edges. A side whose request has fallen takes a low
+acknowledge as gone when neither clear is seen with it, or when a clear at
+the last edge is seen in a sample that its synchronizer took after the
+request fell, because the chain then holds nothing sent before the fall.
+The second case ends a return while the other side is held in reset, so
+with both resets low every register of the bridge reaches one state from
+any power-up state, within a few cycles of each clock. A reset that comes
 while the acknowledge of an earlier request is still high starts a new
 handshake as soon as it is gone.
 
