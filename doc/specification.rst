@@ -665,6 +665,10 @@ writes use AWID 0, so responses return in order. A band retires after the
 write response of its last burst, in band order, and its done status carries
 the stale, late, read-error and write-error flags.
 
+At most 16 bursts are generated without their write response, and at most
+four bands hold a slot of the band table between their first tile and their
+retirement. A further burst or band waits for a response or a retirement.
+
 Errors, abort and soft reset
 ----------------------------
 
