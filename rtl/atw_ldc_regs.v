@@ -264,10 +264,11 @@ module atw_ldc_regs #(
   assign commit_accept  = commit_done && validate_pass;
   assign config_write   = write_done && config_hit;
 
+  wire log_clear_setup = s_apb_pwrite && !access_error &&
+      (register_address == `ATW_LDC_REG_ERROR_LOG_CLEAR);
   wire ctrl_write = write_done && (register_address == `ATW_LDC_REG_CTRL);
   wire irq_raw_write = write_done && (register_address == `ATW_LDC_REG_IRQ_RAW);
   wire irq_enable_write = write_done && (register_address == `ATW_LDC_REG_IRQ_ENABLE);
-  wire log_clear_write = write_done && (register_address == `ATW_LDC_REG_ERROR_LOG_CLEAR);
 
   always @(*) begin
     pready_next = 1'b0;
@@ -435,9 +436,24 @@ module atw_ldc_regs #(
   end
 
   // ERROR LOGS
-  // A log keeps its first failure, and a failure in the cycle of a clear is kept.
-  wire read_log_clear = ev_soft_reset || (log_clear_write && write_bits[LOG_CLEAR_READ]);
-  wire mesh_log_clear = ev_soft_reset || (log_clear_write && write_bits[LOG_CLEAR_MESH]);
+  // A log keeps its first failure, and a failure in the cycle of a clear is kept. The clear bits
+  // of an ERROR_LOG_CLEAR write are decoded in its setup cycle, as those of COUNTER_CLEAR are, so
+  // that the address decode stays off the log registers' inputs.
+  reg read_log_clear_bit_reg;
+  reg mesh_log_clear_bit_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_log_clear_bit_reg <= 1'b0;
+      mesh_log_clear_bit_reg <= 1'b0;
+    end else if (setup) begin
+      read_log_clear_bit_reg <= log_clear_setup && write_bits[LOG_CLEAR_READ];
+      mesh_log_clear_bit_reg <= log_clear_setup && write_bits[LOG_CLEAR_MESH];
+    end
+  end
+
+  wire read_log_clear = ev_soft_reset || (access_done && read_log_clear_bit_reg);
+  wire mesh_log_clear = ev_soft_reset || (access_done && mesh_log_clear_bit_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
