@@ -10,10 +10,10 @@ for 425 MHz on ASAP7.
 
 This is release 1.0 of the block: `make check` and `make pnr` pass on the
 default build, with the figures below. The repository also holds the first
-companion block, the lens corrector (`atw_ldc_top`), described in its own
-section below. Its sign-off checks pass but one, the reset from X of its
-netlist, so it is not yet released. It builds, tests and lays out from its
-own file lists, without the engine.
+companion block, the lens corrector (`atw_ldc_top`), in its release 1.0,
+described in its own section below. `make ldc-pnr` and `make
+ldc-gate-check` pass on its default build. It builds, tests and lays out
+from its own file lists, without the engine.
 
 ```
  APB4 ──► atw_regs ── active configuration ──► every unit        irq
@@ -335,17 +335,23 @@ Synthesis by unit (`make ldc-synth`, default build):
 
 Known issues of the lens corrector:
 
-- The synthesized netlist, started from X, leaves the video stream's
-  TVALID, TUSER and TLAST at X after both resets are released
-  (`make ldc-gate-reset`). The last change of the reset bridge, which
-  stops a stale acknowledge from being taken for the answer to a new
-  request (the formal bridge proofs found it), keeps its request and
-  return registers through reset by their own value and resets the
-  acknowledge synchronizers from them, so an X start never resolves in a
-  four-state simulation. Every value of them works, as the proofs from free
-  power-up states show, but the registers need a reset to a constant that
-  keeps that protection. The check passed on the bridge before that change.
-  This blocks the corrector's release.
+- The reset bridge's four handshake registers keep their value while their
+  own reset is asserted instead of taking a constant, because a request
+  that has fallen must stay down until its acknowledge is gone, whatever
+  the reset does. They become known from any start because the bridge
+  settles while both resets are held (the lens corrector specification,
+  Clocks and resets). The flags that tell each side when the other cleared
+  its request chain, and their synchronizers, have no reset of their own.
+  They are loaded from the resets and the handshake at every edge, and are
+  known within a few edges of each clock once both resets are asserted.
+  The netlist reset check and the bridge proofs from free power-up states
+  pass with them.
+- `a_tuser_cuts_only_after_vsync` counts the vsyncs that no start of frame
+  has matched. A vsync that starts no frame (ENABLE low, or one taken in
+  an abort's drain) stays counted, so it can excuse one later cut in the
+  middle of a frame. The display side alone cannot tell such a vsync from
+  one whose frame is only late, so the checker is weaker there than the
+  specification's rule.
 - Timing margins at synthesis are thin on some builds. Every parameter set
   meets the clock in the timing report, but the filter's vertical product
   meets by +1.2 ps at MAX_READ_BURSTS 64 and +17.0 ps at AXI_ADDR_WIDTH 64,
