@@ -252,9 +252,10 @@ fixes are in the lens corrector specification.
 Later findings on the lens corrector
 ------------------------------------
 
-Four faults were found in the corrector after its design was complete,
+Five faults were found in the corrector after its design was complete,
 one by a probe in simulation, one by its throughput tests, one by a formal
-proof of the reset crossing and one by the reset from X of its netlist. The
+proof of the reset crossing, one by the reset from X of its netlist and one
+by a reset case worked through the specification. The
 fix of LR7 changed the reset crossing, so its plan was reviewed again in the
 same way as the first plan, and that review's findings follow in the next
 table.
@@ -320,6 +321,17 @@ table.
        when the chain was seen cleared in a sample taken after the fall.
      - ``make ldc-gate-reset``, the formal tasks ldc_fifo bridge and
        bridge_warm, the reset tests
+   * - LR11
+     - A vsync at the display edge before a two-cycle ``display_rst_n``
+       while a frame streams with 300-cycle reads. The vsync cut the frame
+       and stayed pending through the cut's drain, which ended after E of
+       the reset handshake, so a frame started with no vsync after the
+       reset.
+     - high
+     - The sequencer holds every start from a display reset until the next
+       vsync pulse taken after it. The pending vsync still applies its set.
+     - reset_display_pending_vsync, ``a_start_after_display_reset`` in the
+       frame checker
 
 Reset crossing review
 ---------------------
