@@ -255,7 +255,7 @@ Later findings on the lens corrector
 Five faults were found in the corrector after its design was complete,
 one by a probe in simulation, one by its throughput tests, one by a formal
 proof of the reset crossing, one by the reset from X of its netlist and one
-by a reset case worked through the specification. The
+in a case of a display reset with a vsync pending (LR11). The
 fix of LR7 changed the reset crossing, so its plan was reviewed again in the
 same way as the first plan, and that review's findings follow in the next
 table.
