@@ -285,10 +285,10 @@ are checked by the tests named, which fail below their figures:
 | line and branch coverage of the corrector's RTL | 100.0% (957 of 957 lines) and 100.0% (522 of 522 branches), five exclusions with reasons | 90% | `make coverage` |
 | RTL cover points of the corrector's test plan | 49 of 49 reached | every one | `make coverage` |
 | formal proofs at small sizes (MAX_READ_BURSTS 8, CACHE_ROWS 8) | every fill entry allocated and freed once and the request queue in order, by k-induction; the output FIFO's order and one-bit Gray steps, unbounded by reachability; every AR inside the configured buffers and ABORT_DONE never with a read outstanding, by k-induction; the FIFO driven through the reset bridge from free power-up states and with back-to-back resets, by reachability | every proof passes | `make ldc-formal` |
-| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 241,279 cells, 73,856 um2 (40,361 um2 in 44 macros), worst slack +85.4 ps in the timing report; the other parameter sets between +57.6 and +155.9 ps but MAX_READ_BURSTS 8, which misses by 60.2 ps at 80 endpoints (APB address into the error log address registers, see the synthesis notes) | no negative slack | `make ldc-synth` |
-| layout, slow corner (WC) | setup WNS +149.1 ps, TNS 0, worst hold +45.5 ps | no negative slack | `make ldc-pnr` |
-| layout, fast corner (BC) | setup WNS +553.5 ps, TNS 0, worst hold +14.2 ps | no negative slack | `make ldc-pnr` |
-| layout, routing | 267,843 cells, 56.5% of a 370 x 370 um core, 44 macros, 274,808 of 274,808 nets routed, 0 router DRC violations, 327 of 327 ports with their own minimum and maximum delay | every net routed, no DRC violation | `make ldc-pnr` |
+| synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 241,843 cells, 73,909 um2 (40,361 um2 in 44 macros), worst slack +97.3 ps in the timing report; the other ten parameter sets between +31.3 and +165.7 ps | no negative slack | `make ldc-synth` |
+| layout, slow corner (WC) | setup WNS +180.4 ps, TNS 0, worst hold +44.6 ps | no negative slack | `make ldc-pnr` |
+| layout, fast corner (BC) | setup WNS +551.6 ps, TNS 0, worst hold +9.7 ps | no negative slack | `make ldc-pnr` |
+| layout, routing | 268,799 cells, 56.5% of a 370 x 370 um core, 44 macros, 275,764 of 275,764 nets routed, 0 router DRC violations, 327 of 327 ports with their own minimum and maximum delay | every net routed, no DRC violation | `make ldc-pnr` |
 | equivalence of the synthesized and the routed netlist with the RTL, SRAM macros compared at their pins | both proved equal | proved | `make ldc-eq-synth`, `make ldc-eq-route` |
 | synthesized netlist, top-level test | smoke passes | passes | `make ldc-gate-smoke` |
 | synthesized and routed netlists from X, both resets released together and each pulsed alone | both pass: every control output known from the fourth edge of the first reset on, every handshake payload known, 10 whole frames of the identity mesh exact over 10,327 clk and 6,075 display cycles | known | `make ldc-gate-reset` |
@@ -325,13 +325,13 @@ Synthesis by unit (`make ldc-synth`, default build):
 
 | unit | cells | area um2 | macros |
 |---|---|---|---|
-| atw_ldc_regs | 5,957 | 876 | |
-| atw_ldc_frame | 412 | 52 | |
-| atw_ldc_mesh | 38,709 | 8,649 | 2 x fakeram_256x128 |
-| atw_ldc_cache | 169,913 | 60,461 | 24 x fakeram_256x128, 10 x fakeregfile_128x64, 8 x fakeregfile_64x64 |
-| atw_ldc_fetch | 15,682 | 2,282 | |
-| atw_ldc_filter | 4,166 | 594 | |
-| atw_ldc_out | 6,312 | 925 | |
+| atw_ldc_regs | 6,006 | 879 | |
+| atw_ldc_frame | 406 | 52 | |
+| atw_ldc_mesh | 38,865 | 8,657 | 2 x fakeram_256x128 |
+| atw_ldc_cache | 170,258 | 60,499 | 24 x fakeram_256x128, 10 x fakeregfile_128x64, 8 x fakeregfile_64x64 |
+| atw_ldc_fetch | 15,697 | 2,285 | |
+| atw_ldc_filter | 4,180 | 594 | |
+| atw_ldc_out | 6,302 | 925 | |
 
 Known issues of the lens corrector:
 
