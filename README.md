@@ -353,10 +353,10 @@ Known issues of the lens corrector:
   one whose frame is only late, so the checker is weaker there than the
   specification's rule.
 - Timing margins at synthesis are thin on some builds. Every parameter set
-  meets the clock in the timing report, but the filter's vertical product
-  meets by +1.2 ps at MAX_READ_BURSTS 64 and +17.0 ps at AXI_ADDR_WIDTH 64,
-  and paths near the edge move by 100 ps or more between netlists. Only the
-  default build was laid out.
+  meets the clock in the timing report, but the filter meets by +31.3 ps at
+  CACHE_ROWS 32 and +38.0 ps at MAX_READ_BURSTS 64, the layout estimate of
+  AXI_DATA_WIDTH 256 meets by 8 ps, and paths near the edge move by 100 ps
+  or more between netlists. Only the default build was laid out.
 - CACHE_ROWS 8 reads 1.28 times the source frame on the target profile and
   runs at 0.873 pixel per clk. MAX_READ_BURSTS 8 runs at 0.655 pixel per clk.
   Both are below the default build's targets, MAX_READ_BURSTS 8 by its own
