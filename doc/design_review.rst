@@ -381,3 +381,51 @@ Reset crossing review
        before the first vsync taken from step G.
      - reset_display_vsync (a vsync at every edge from A - 1 to G + 2),
        reset_clk_vsync
+
+Review of the settling reset crossing
+-------------------------------------
+
+The change of LR10 altered the crossing's handshake, so its plan (the lens
+corrector specification, Clocks and resets) was reviewed again by a
+reviewer who had only the requirements and that text. The reviewer worked
+single, overlapping and back-to-back resets, power-up from random states
+with both resets held, and clock ratios from 0.3 to 5 through a model of
+the plan, and found no case with a consequence at the ports, a pointer
+jump sampled by the far side or a deadlock. Two findings remain open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - case
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - RR5
+     - Equal clocks with edges inside the synchronizers' window, a
+       one-cycle ``display_rst_n`` while the clk side's acknowledge is
+       high, then a one-cycle ``rst_n``. The acknowledge and the two clear
+       flags cross on separate synchronizers, and one sample can take the
+       new acknowledge with the old flags. The clk side then takes a low
+       acknowledge as gone while its chain still holds a sample from before
+       the fall, and its next request counts that sample. In every trace
+       the far side had already seen the new request, so no stale pixel,
+       false vsync or pointer jump followed, but the rule that an
+       acknowledge counts only for the request it answers does not hold.
+     - medium
+     - Not fixed. A fix would take "neither clear seen" only when it is
+       seen at two consecutive own edges, or carry the acknowledge and the
+       flags as one coded value. Listed in the known issues.
+     - none; the bridge proofs model a synchronizer without a skew between
+       separate chains
+   * - RR6
+     - The text leaves four points to the designer: when the remembered
+       reset is set and cleared, whether an acknowledge seen with the own
+       reset low again ends the request, whether the sample taken at the
+       edge where the request falls counts as after the fall, and whether
+       the clear flags' synchronizers are cleared with the acknowledge
+       chain.
+     - low
+     - Not fixed in the text yet. Listed in the known issues.
+     - none

@@ -346,6 +346,15 @@ Known issues of the lens corrector:
   known within a few edges of each clock once both resets are asserted.
   The netlist reset check and the bridge proofs from free power-up states
   pass with them.
+- A review of the reset crossing's settling rule (design review RR5) found
+  that the acknowledge and the two clear flags cross on separate
+  synchronizers, so with clock edges inside the synchronizers' window one
+  sample can take the new acknowledge with old flags, and a later request
+  can count an acknowledge from before. No case with a consequence at the
+  ports was found, but the rule that an acknowledge counts only for its own
+  request does not hold there, and the bridge proofs do not model that
+  skew. The specification's text also leaves four points of the handshake
+  open (RR6). Neither is fixed yet.
 - `a_tuser_cuts_only_after_vsync` counts the vsyncs that no start of frame
   has matched. A vsync that starts no frame (ENABLE low, or one taken in
   an abort's drain) stays counted, so it can excuse one later cut in the
