@@ -387,7 +387,8 @@ Review of the settling reset crossing
 
 The change of LR10 altered the crossing's handshake, so its plan (the lens
 corrector specification, Clocks and resets) was reviewed again by a
-reviewer who had only the requirements and that text. The reviewer worked
+reviewer who had only the requirements, that text and the earlier rows of
+this table. The reviewer worked
 single, overlapping and back-to-back resets, power-up from random states
 with both resets held, and clock ratios from 0.3 to 5 through a model of
 the plan, and found no case with a consequence at the ports, a pointer
