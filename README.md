@@ -270,7 +270,7 @@ are checked by the tests named, which fail below their figures:
 
 | figure | result | target | make target |
 |---|---|---|---|
-| top-level tests, every pixel against the C++ model (115 entries on 10 builds) | 115 passed | all pass | `make ldc-test` |
+| top-level tests, every pixel against the C++ model (121 entries on 10 builds) | 121 passed | all pass | `make ldc-test` |
 | identity mesh, 1920x1080 random source | every pixel equals its source texel | exact | `make ldc-test` (identity_1080) |
 | accuracy against SciPy's map_coordinates, order 1, mode 'constant', target lens profile on a ramp source | at most 1 LSB over 2,073,498 pixels, 102 left out within 1/256 texel of an edge | at most 2 LSB | `make ldc-test` (lens_profile) |
 | pixels into the output FIFO per clk, target profile at 1920x1080, 160-cycle reads, measured on the stream with `display_clk` at 425 MHz, for this measurement only and above its 250 MHz rating, so that the stream does not set the pace | 0.941 (2,073,600 pixels in 2,204,202 cycles) | at least 0.85 | `make ldc-test` (target_throughput) |
