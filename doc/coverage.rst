@@ -105,11 +105,11 @@ cover that the plan does not list failed the report on both.
 Engine results
 --------------
 
-``make coverage-engine`` ran every entry of the engine's list (89, on all
+``make coverage-engine`` ran every entry of the engine's list (93, on all
 parameter sets) and the unit testbenches of setup math, warp, filter and the
 texel cache (three cache configurations, 16-8-64, 32-32-128 and 64-64-256).
 Every run passed and no exclusion was applied. The engine's figures and
-cover counts below are the same as before the corrector joined the target.
+cover counts below are those of the current test list.
 
 ============  ==================  ==================
 unit          line                branch
@@ -122,9 +122,9 @@ sched         100.0% (58/58)      97.6% (41/42)
 setup         99.8% (634/635)     99.5% (195/196)
 tcache        100.0% (159/159)    100.0% (102/102)
 warp          98.5% (387/393)     100.0% (86/86)
-wr            99.0% (96/97)       99.2% (117/118)
+wr            99.0% (96/97)       100.0% (118/118)
 other         100.0% (10/10)      100.0% (16/16)
-total         99.4% (1631/1641)   99.4% (779/784)
+total         99.4% (1631/1641)   99.5% (780/784)
 ============  ==================  ==================
 
 ``atw_top.v`` holds only instances and continuous assignments, which carry no
@@ -157,20 +157,20 @@ parameter set. The test plan names the tests that reach each point.
 ====================================  ======================  ==========
 property                              checker                 count
 ====================================  ======================  ==========
-``c_fill_entries_all_busy``           atw_tcache_cover_chk     1,767,277
+``c_fill_entries_all_busy``           atw_tcache_cover_chk     1,925,379
 ``c_read_bursts_at_limit``            atw_fetch_cover_chk        309,547
-``c_request_queue_full``              atw_tcache_cover_chk       110,567
+``c_request_queue_full``              atw_tcache_cover_chk       380,322
 ``c_pair_split_by_span``              atw_tcache_cover_chk         5,144
-``c_pair_split_by_bank``              atw_tcache_cover_chk       117,363
-``c_hit_on_fill_in_flight``           atw_tcache_cover_chk     3,254,260
-``c_read_data_interleaved``           atw_fetch_cover_chk        533,128
+``c_pair_split_by_bank``              atw_tcache_cover_chk       117,555
+``c_hit_on_fill_in_flight``           atw_tcache_cover_chk     3,299,682
+``c_read_data_interleaved``           atw_fetch_cover_chk        561,997
 ``c_poisoned_slot_read_by_pair``      atw_tcache_cover_chk           490
-``c_eye_clear_with_fills_in_flight``  atw_tcache_cover_chk           319
+``c_eye_clear_with_fills_in_flight``  atw_tcache_cover_chk           399
 ``c_pose_in_latch_cycle``             atw_control_cover_chk            2
 ``c_commit_in_vsync_cycle``           atw_control_cover_chk            1
 ``c_abort_with_32_reads``             atw_control_cover_chk            3
-``c_tile_buffers_full_w_stalled``     atw_wr_cover_chk            57,401
-``c_last_b_after_next_aw``            atw_wr_cover_chk                 3
+``c_tile_buffers_full_w_stalled``     atw_wr_cover_chk            70,510
+``c_last_b_after_next_aw``            atw_wr_cover_chk                 81
 ``c_sub_tile_8x8``                    atw_setup_cover_chk          1,040
 ``c_w_crossing_in_cell``              atw_setup_cover_chk             16
 ====================================  ======================  ==========

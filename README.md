@@ -150,7 +150,7 @@ otherwise, with the make target named.
 | pose freshness: pose accepted 300 cycles before setup | used by the band | used | `make test` (pose_freshness) |
 | re-arm after a committed change of resolution, intrinsics or addresses | 2 cycles after vsync | within 64 | `make test` (rearm_64) |
 | band 0 at 1080p timing, ACTIVE_START 41 | done at line 28 of 41 | by its deadline | `make test` (timing_1080p) |
-| line and branch coverage of the RTL | 99.4% and 99.4% | 90% | `make coverage` |
+| line and branch coverage of the RTL | 99.4% (1,631 of 1,641 lines) and 99.5% (780 of 784 branches) | 90% | `make coverage` |
 | RTL cover points of the test plan | 16 of 16 reached | every one | `make coverage` |
 | mutation campaign, 30 one-line faults | 24 killed, 4 proved equivalent, 2 waived | every fault killed or proved, at most 2 waived | `make mutants` |
 | formal proofs | 3 unbounded (retirement, queue, read bound), fill bookkeeping bounded at 16 cycles | | `make formal` |
