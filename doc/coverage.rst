@@ -246,9 +246,9 @@ frame         100.0% (69/69)      100.0% (22/22)
 mesh          100.0% (208/208)    100.0% (100/100)
 out           100.0% (14/14)      100.0% (20/20)
 primitives    100.0% (33/33)      100.0% (34/34)
-regs          100.0% (272/272)    100.0% (84/84)
-top           100.0% (5/5)        100.0% (10/10)
-total         100.0% (957/957)    100.0% (522/522)
+regs          100.0% (276/276)    100.0% (86/86)
+top           100.0% (13/13)      100.0% (14/14)
+total         100.0% (969/969)    100.0% (528/528)
 ============  ==================  ==================
 
 The top unit holds the vsync crossing and the reset bridge.

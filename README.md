@@ -113,22 +113,24 @@ ccache is installed.
 
 `.ci/run` installs what the tests need, builds the Python environment of the
 case checks (`make python-env`, NumPy and SciPy from dv/scripts/requirements.txt)
-and runs `make check`. Its steps were timed on fresh clones with an empty
-HOME, each clone held to two cores of its own (`taskset`, so `nproc` gives
-2), as three runs side by side on one machine, and every step passed:
+and runs `make check`. It was timed on a fresh clone with an empty HOME,
+held to two cores (`taskset`, so `nproc` gives 2), on the RTL and tests of
+this release. Layout, synthesis and other test runs used the machine's other
+six cores during its first hour, so the figures are upper bounds:
 
 | steps of `make check` | time on two cores |
 |---|---|
-| lint, elab, test | 32.9 min |
-| formal, coverage | 30.1 min |
-| mutants, ldc-lint, ldc-elab, ldc-units | 12.9 min |
-| all, one after another | 75.8 min |
+| lint, elab, test | 55 min |
+| formal | 19 min |
+| coverage | 38 min |
+| all up to coverage, one after another | 112 min |
 
-That commit came before the corrector's output FIFO, reset bridge, fetch
-and abort proofs and the last fix of the reset bridge. The proofs add about
-17 minutes of processor time to `formal`; with two tasks at a time that is
-about 8.5 more minutes, so about 84 minutes for the final code. A single
-two-core run of the final code was not made.
+The mutants, `ldc-lint`, `ldc-elab` and `ldc-units` steps took 12.9 minutes
+on two cores in the last run that timed them, so the whole of `make check`
+comes to about 125 minutes there. That run's coverage step failed on three
+exclusions of the corrector that still named the lines of the RTL before its
+last change. They were moved to the current lines, and the corrector's report
+run again on the same data passes (100.0% of lines and branches).
 The time is kept down without dropping a test or a proof: formal runs its
 tasks two at a time, the testbench builds share a compiler cache, and the
 corrector's coverage leaves out the six whole-frame figure tests, which
@@ -186,10 +188,12 @@ Throughput of the other builds, reported beside the bound that limits them
   k-induction does not close for it without invariants across the tag, queue
   and data pipelines. The retirement, queue and read bound proofs are
   unbounded.
-- `make check` takes about 84 minutes on two cores, and was not timed on
-  eight cores this time, so it is likely above the half hour that CI aims at
-  there. Coverage reruns each block's test list under Verilator, and the
-  pose-range and whole-frame entries are long.
+- `make check` took about 125 minutes on two cores with other jobs on the
+  machine's other cores, above the 100 minutes it should keep to there and
+  beyond CI's two hours. On eight cores it is well inside. Coverage reruns
+  each block's test list under Verilator, builds every parameter set of the
+  corrector again with coverage, and the pose-range and whole-frame entries
+  are long.
 - Two mutants are waived (m21 and m25), each with its reason in the table.
 - The equivalence check runs with glitch and crossing checks off, because the
   block has two clocks. The display crossing is covered by its own unit bench,
@@ -282,7 +286,7 @@ are checked by the tests named, which fail below their figures:
 | one-cycle `rst_n` and `display_rst_n` pulses in traffic at slow, equal and fast display clocks, a first-cycle access on every port after each | every port rule of the specification holds, every following pixel matches the model | | `make ldc-test` (reset_pulse_*, reset_display_*) |
 | cache row sweep with fast fills | 0.935 pixel per clock | at least 0.9 | `make ldc-units` (cache unit testbench) |
 | fill-protocol models | ldc_fill 2,712,422 states, ldc_pipe 171,690 states, no error; nine counterexample variants each fail as expected | no error | `make model` |
-| line and branch coverage of the corrector's RTL | 100.0% (957 of 957 lines) and 100.0% (522 of 522 branches), five exclusions with reasons | 90% | `make coverage` |
+| line and branch coverage of the corrector's RTL | 100.0% (969 of 969 lines) and 100.0% (528 of 528 branches), five exclusions with reasons | 90% | `make coverage` |
 | RTL cover points of the corrector's test plan | 49 of 49 reached | every one | `make coverage` |
 | formal proofs at small sizes (MAX_READ_BURSTS 8, CACHE_ROWS 8) | every fill entry allocated and freed once and the request queue in order, by k-induction; the output FIFO's order and one-bit Gray steps, unbounded by reachability; every AR inside the configured buffers and ABORT_DONE never with a read outstanding, by k-induction; the FIFO driven through the reset bridge from free power-up states and with back-to-back resets, by reachability | every proof passes | `make ldc-formal` |
 | synthesis at the ASAP7 slow corner, 2,353 ps for `clk` and 4,000 ps for `display_clk` | 241,843 cells, 73,909 um2 (40,361 um2 in 44 macros), worst slack +97.3 ps in the timing report; the other ten parameter sets between +31.3 and +165.7 ps | no negative slack | `make ldc-synth` |
