@@ -218,9 +218,10 @@ Lens corrector results
 ----------------------
 
 ``make coverage-ldc`` ran the corrector's list without the whole-frame
-figure tests (see the cost section below), 101 entries on nine parameter
+figure tests (see the cost section below), 107 entries on nine parameter
 sets, and every run passed. The figures come from one run in
-which the RTL did not change. Five exclusions were applied:
+which the RTL did not change, reported with the exclusions at the lines of
+the current RTL. Five exclusions were applied:
 
 - ``atw_ldc_regs.v``, the saturation of an event counter, which needs 2^32
   events of one counter.
@@ -273,19 +274,19 @@ over every run and parameter set.
 =====================================  ===========================  ==========
 property                               checker                      count
 =====================================  ===========================  ==========
-``c_empty_after_traffic``              atw_ldc_async_fifo_chk          499,116
-``c_full``                             atw_ldc_async_fifo_chk        2,097,847
-``c_fill_entries_all_busy``            atw_ldc_cache_cover_chk       1,387,010
-``c_pixel_in_three_entries``           atw_ldc_cache_cover_chk          12,858
+``c_empty_after_traffic``              atw_ldc_async_fifo_chk          510,035
+``c_full``                             atw_ldc_async_fifo_chk        2,253,845
+``c_fill_entries_all_busy``            atw_ldc_cache_cover_chk       1,387,392
+``c_pixel_in_three_entries``           atw_ldc_cache_cover_chk          12,864
 ``c_pixel_in_two_entries``             atw_ldc_cache_cover_chk          12,050
-``c_request_queue_full``               atw_ldc_cache_cover_chk       2,197,132
+``c_request_queue_full``               atw_ldc_cache_cover_chk       2,327,715
 ``c_split_for_collision``              atw_ldc_cache_cover_chk          21,490
-``c_split_for_free_entries``           atw_ldc_cache_cover_chk          16,288
+``c_split_for_free_entries``           atw_ldc_cache_cover_chk          16,300
 ``c_abort_in_apply``                   atw_ldc_control_cover_chk             2
 ``c_abort_in_drain``                   atw_ldc_control_cover_chk             6
 ``c_abort_in_idle``                    atw_ldc_control_cover_chk            20
 ``c_abort_in_reset``                   atw_ldc_control_cover_chk             1
-``c_abort_in_run``                     atw_ldc_control_cover_chk            67
+``c_abort_in_run``                     atw_ldc_control_cover_chk            73
 ``c_abort_with_all_reads``             atw_ldc_control_cover_chk            52
 ``c_commit_before_vsync_cycle``        atw_ldc_control_cover_chk             2
 ``c_commit_in_vsync_cycle``            atw_ldc_control_cover_chk             2
@@ -295,33 +296,33 @@ property                               checker                      count
 ``c_soft_reset_in_drain``              atw_ldc_control_cover_chk             5
 ``c_soft_reset_in_idle``               atw_ldc_control_cover_chk           103
 ``c_soft_reset_in_reset``              atw_ldc_control_cover_chk             1
-``c_soft_reset_in_run``                atw_ldc_control_cover_chk             8
+``c_soft_reset_in_run``                atw_ldc_control_cover_chk             14
 ``c_soft_reset_with_all_reads``        atw_ldc_control_cover_chk             2
-``c_vsync_with_set_due``               atw_ldc_control_cover_chk             2
+``c_vsync_with_set_due``               atw_ldc_control_cover_chk             4
 ``c_cancel_behind_fill_done``          atw_ldc_fetch_cover_chk               6
-``c_fill_cancelled``                   atw_ldc_fetch_cover_chk             123
+``c_fill_cancelled``                   atw_ldc_fetch_cover_chk             124
 ``c_line_error_decerr``                atw_ldc_fetch_cover_chk              80
 ``c_line_error_on_later_beat``         atw_ldc_fetch_cover_chk               5
 ``c_line_error_slverr``                atw_ldc_fetch_cover_chk              65
 ``c_mesh_error_decerr``                atw_ldc_fetch_cover_chk              20
 ``c_mesh_error_slverr``                atw_ldc_fetch_cover_chk              24
 ``c_mesh_request_in_drain``            atw_ldc_fetch_cover_chk              25
-``c_read_data_interleaved``            atw_ldc_fetch_cover_chk         443,312
-``c_reads_at_limit``                   atw_ldc_fetch_cover_chk         729,793
-``c_cut_by_display_reset``             atw_ldc_frame_chk                    16
-``c_cut_by_vsync``                     atw_ldc_frame_chk                    59
+``c_read_data_interleaved``            atw_ldc_fetch_cover_chk         445,870
+``c_reads_at_limit``                   atw_ldc_fetch_cover_chk         730,092
+``c_cut_by_display_reset``             atw_ldc_frame_chk                    20
+``c_cut_by_vsync``                     atw_ldc_frame_chk                    93
 ``c_soft_reset``                       atw_ldc_frame_chk                   112
-``c_vsync_in_drain``                   atw_ldc_frame_chk                    14
+``c_vsync_in_drain``                   atw_ldc_frame_chk                    16
 ``c_beat_held_in_fifo_reset``          atw_ldc_out_chk                      22
-``c_entry_discarded``                  atw_ldc_out_chk                     130
-``c_pixel_dropped_in_flush``           atw_ldc_out_chk                       4
-``c_read_pointer_jump``                atw_ldc_out_chk                      36
-``c_vsync_with_beat_held``             atw_ldc_out_chk                       8
-``c_write_pointer_jump``               atw_ldc_out_chk                      59
-``c_clk_end_frozen_with_entries``      atw_ldc_top_links_chk                47
-``c_display_end_frozen_with_toggle``   atw_ldc_top_links_chk                77
-``c_pulse``                            atw_ldc_vsync_sync_chk              683
-``c_vsync_while_clk_in_reset``         atw_ldc_vsync_sync_chk               14
+``c_entry_discarded``                  atw_ldc_out_chk                     507
+``c_pixel_dropped_in_flush``           atw_ldc_out_chk                       38
+``c_read_pointer_jump``                atw_ldc_out_chk                      54
+``c_vsync_with_beat_held``             atw_ldc_out_chk                       12
+``c_write_pointer_jump``               atw_ldc_out_chk                      80
+``c_clk_end_frozen_with_entries``      atw_ldc_top_links_chk                126
+``c_display_end_frozen_with_toggle``   atw_ldc_top_links_chk                110
+``c_pulse``                            atw_ldc_vsync_sync_chk              811
+``c_vsync_while_clk_in_reset``         atw_ldc_vsync_sync_chk               26
 =====================================  ===========================  ==========
 
 The counts of one or two come from the tests that aim at them, such as
