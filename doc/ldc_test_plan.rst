@@ -345,8 +345,8 @@ its hits over the test list:
   the register unit and the frame sequencer by hierarchical name.
 
 Every point must be reached by the test list, and the coverage report takes
-the names from the two tables of this section. A point that no test reaches
-yet is marked so, and the coverage run fails until a test reaches it.
+the names from the two tables of this section. The last column names the
+entries that reach each point in the current list.
 
 =====================================  ===============================  ==========================
 cover point                            property                         reached by
@@ -392,26 +392,32 @@ line fill cancelled by a drain         ``c_fill_cancelled``             abort_in
                                                                         late_frame
 cancel waiting behind a fill's last    ``c_cancel_behind_fill_done``    late_frame
 beat
-mesh request taken during a drain      ``c_mesh_request_in_drain``      not reached yet
+mesh request taken during a drain      ``c_mesh_request_in_drain``      abort_frame_start,
+                                                                        abort_mesh_row, cut_mesh_row,
+                                                                        soft_reset_frame_start
 commit completing in the vsync cycle   ``c_commit_in_vsync_cycle``      commit_vsync_cycle
 commit completing in the cycle before  ``c_commit_before_vsync_cycle``  commit_vsync_cycle
 vsync
-vsync while a due set waits            ``c_vsync_with_set_due``         not reached yet
+vsync while a due set waits            ``c_vsync_with_set_due``         reset_display_pending_vsync,
+                                                                        vsync_in_cut_drain
 frame cut with every read in flight    ``c_cut_with_all_reads``         late_frame_inflight
 abort with every read in flight        ``c_abort_with_all_reads``       abort_in_flight
 soft reset with every read in flight   ``c_soft_reset_with_all_reads``  soft_reset_traffic
 abort written, sequencer idle          ``c_abort_in_idle``              abort_idle,
                                                                         soft_reset_traffic
-abort written in the apply cycle       ``c_abort_in_apply``             not reached yet
+abort written in the apply cycle       ``c_abort_in_apply``             abort_frame_start
 abort written, frame running           ``c_abort_in_run``               abort_in_flight
-abort written, sequencer draining      ``c_abort_in_drain``             not reached yet
-abort written in the soft reset cycle  ``c_abort_in_reset``             not reached yet
+abort written, sequencer draining      ``c_abort_in_drain``             abort_in_cut_drain,
+                                                                        ctrl_in_abort_drain,
+                                                                        soft_reset_then_abort
+abort written in the soft reset cycle  ``c_abort_in_reset``             soft_reset_then_abort
 soft reset written, sequencer idle     ``c_soft_reset_in_idle``         soft_reset_traffic
-soft reset written in the apply cycle  ``c_soft_reset_in_apply``        not reached yet
+soft reset written in the apply cycle  ``c_soft_reset_in_apply``        soft_reset_frame_start
 soft reset written, frame running      ``c_soft_reset_in_run``          soft_reset_traffic
-soft reset written, sequencer          ``c_soft_reset_in_drain``        not reached yet
-draining
-soft reset written in the soft reset   ``c_soft_reset_in_reset``        not reached yet
+soft reset written, sequencer          ``c_soft_reset_in_drain``        ctrl_in_abort_drain,
+draining                                                                soft_reset_in_cut_drain,
+                                                                        soft_reset_then_soft_reset
+soft reset written in the soft reset   ``c_soft_reset_in_reset``        soft_reset_then_soft_reset
 cycle
 =====================================  ===============================  ==========================
 
